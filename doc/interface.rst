@@ -1,0 +1,337 @@
+=======================
+Summerland-RTR interface
+=======================
+
+Summerland-RTR is one router of a 3D or 4D mesh of up to 16 nodes per dimension. It moves 128-bit flits by wormhole switching between its network ports and the node's network interface (NI), and routes them adaptively with the two-virtual-channel planar-adaptive scheme and the planar-network (PN) fault model of the planar adaptive fault-tolerant routing paper (Sections 3 to 5). This document specifies what is seen at the ports and registers. It is the reference for the transaction-level model and the testbench.
+
+Builds
+======
+
+One RTL serves both builds. The configuration struct ``sr_pkg::sr_cfg_t`` selects the build through ``NumDims``.
+
+=====  ==========  ===================================================  ============================
+build  dimensions  ports                                                planes (ld, hd)
+=====  ==========  ===================================================  ============================
+3D     x y z       local, x+, x-, y+, y-, z+, z- (7)                    P0 = (x, y), P1 = (z, y)
+4D     x y z w     local, x+, x-, y+, y-, z+, z-, w+, w- (9)           P0 = (x, y), P1 = (y, z), P2 = (w, z)
+=====  ==========  ===================================================  ============================
+
+Port 0 is the local port. Port ``1 + 2d`` is the plus direction of dimension ``d`` and port ``2 + 2d`` the minus direction (x = 0, y = 1, z = 2, w = 3). At the top level the network ports are packed into arrays indexed by ``port - 1``.
+
+======================  =========  ========  ==========================================
+``sr_cfg_t`` field      3D build   4D build  meaning
+======================  =========  ========  ==========================================
+``NumDims``             3          4         dimensions
+``BufDepth``            32         32        flit slots per input buffer
+``ReservedPerVc``       2          2         slots reserved for each VC
+``LinkLatency``         10         10        W, one-way latency pin to pin in cycles
+``EjectDepth``          4          4         entries of each per-class eject queue
+``RecordDepth``         16         16        fault record queue entries
+``RefreshPeriod``       64         64        cycles between sideband refreshes
+======================  =========  ========  ==========================================
+
+Ports
+=====
+
+The top is ``sr_router``. Its parameters are ``Cfg`` (``sr_pkg::SrCfg3d`` or ``sr_pkg::SrCfg4d``) and the request and response types ``flit_t`` (``sr_flit_t``), ``credit_t`` (``sr_credit_t``), ``apb_req_t`` and ``apb_rsp_t``. ``N`` below is ``2 * NumDims``.
+
+====================  =====  ======================  ==========================================================
+port                  dir    type                    meaning
+====================  =====  ======================  ==========================================================
+``clk_i``             in     logic                   the only clock, 533 MHz target
+``rst_ni``            in     logic                   asynchronous reset, active low
+``node_i``            in     ``sr_coords_t``         own coordinates, strap, stable out of reset
+``extent_i``          in     ``sr_coords_t``         highest coordinate per dimension (nodes minus one), strap
+``link_up_i``         in     logic [N-1:0]           link controller reports the link up
+``flit_i``            in     ``flit_t [N-1:0]``      flit from the neighbor
+``flit_o``            out    ``flit_t [N-1:0]``      flit to the neighbor, registered
+``credit_i``          in     ``credit_t [N-1:0]``    credits and credit-init from the neighbor
+``credit_o``          out    ``credit_t [N-1:0]``    credits and credit-init to the neighbor, registered
+``sideband_i``        in     ``sr_sideband_t [N-1:0]``  neighbor's label word
+``sideband_o``        out    ``sr_sideband_t [N-1:0]``  own label word, registered
+``inject_valid_i``    in     logic [1:0]             NI offers a flit, one channel per class
+``inject_ready_o``    out    logic [1:0]             router takes it
+``inject_flit_i``     in     ``sr_local_flit_t [1:0]``  injected flit
+``eject_valid_o``     out    logic [1:0]             router offers a flit, one channel per class
+``eject_ready_i``     in     logic [1:0]             NI takes it
+``eject_flit_o``      out    ``sr_local_flit_t [1:0]``  ejected flit
+``epoch_change_o``    out    logic                   epoch-change indication to the NI
+``apb_req_i``         in     ``apb_req_t``           APB request
+``apb_rsp_o``         out    ``apb_rsp_t``           APB response
+``irq_o``             out    logic                   interrupt, level, active high
+====================  =====  ======================  ==========================================================
+
+Index 0 of the local channel arrays is the request class and index 1 the response class. Every output is driven from a register except ``inject_ready_o``, which is a function of registers only, and ``apb_rsp_o``.
+
+Flits
+=====
+
+``sr_flit_t`` carries one flit per cycle on a link.
+
+==========  =====  ===================================================================
+field       bits   meaning
+==========  =====  ===================================================================
+``valid``   1      a flit is present
+``vc``      2      ``{class, vc}``, class 0 request, 1 response
+``head``    1      first flit of a packet
+``tail``    1      last flit of a packet (a single-flit packet sets both)
+``poison``  1      the packet was truncated, set on the tail only
+``data``    128    header in the low bits of a head flit, payload otherwise
+==========  =====  ===================================================================
+
+``sr_local_flit_t`` has the same fields less ``valid`` and ``vc``.
+
+Header
+------
+
+The header is ``sr_header_t`` in ``data[72:0]`` of every head flit. Bits 127 to 73 of a head and all bits of other flits are payload and cross the router unchanged.
+
+================  ======  ====================================================================
+field             bits    meaning
+================  ======  ====================================================================
+``dst``           15:0    destination x, y, z, w, 4 bits each from bit 0 (w is 0 in 3D)
+``src``           31:16   source coordinates, same layout
+``msg_class``     32      0 request, 1 response
+``ordered``       33      the packet takes the deterministic path
+``epoch``         37:34   epoch under which ``route`` was computed
+``route``         52:38   route at the receiving router, ``sr_route_t`` below
+``age``           56:53   saturating count of cycles the head has waited
+``tag``           72:57   NI packet tag, quoted by fault records
+================  ======  ====================================================================
+
+``sr_route_t``, from its low bit:
+
+================  ====  ====================================================================
+field             bits  meaning
+================  ====  ====================================================================
+``cand_port[0]``  4     first candidate output port
+``cand_port[1]``  4     second candidate output port
+``cand_valid``    2     bit i set when candidate i exists
+``net``           1     network at the receiving router, 0 inc, 1 dec
+``plane``         2     plane at the receiving router
+``equal``         1     both candidates are equal choices, else candidate 0 is preferred
+``sink``          1     the receiving router sinks the packet whole
+================  ======  ====================================================================
+
+At injection the NI fills ``dst``, ``ordered``, ``tag`` and the payload. The router overwrites ``src`` with ``node_i``, ``msg_class`` with the channel's class, ``age`` with 0, and ``epoch`` and ``route`` with its own values. At every hop the router rewrites ``route``, ``epoch`` and ``age`` of the head it forwards. A packet ejected at the local port carries the route computed for the ejecting router, whose candidate 0 is port 0.
+
+Network links and credits
+=========================
+
+Link contract
+-------------
+
+The link controller outside the block carries flits, credits and the sideband word between neighbors. It must meet these rules, and the testbench link partner models exactly them:
+
+- Flits and credits are delivered in order, each within W = ``LinkLatency`` cycles from the sender's pins to the receiver's pins (W = 10).
+- Nothing is delivered to a router while its own ``link_up_i`` is low, and nothing is accepted from a sender after the sender's ``link_up_i`` falls. A flit or credit on the wire when the link dies can be lost.
+- Nothing sent before a link goes down is delivered after it comes back up.
+- The two ends can see ``link_up_i`` rise at different cycles.
+
+A flit counts as sent only when it is on ``flit_o`` in a cycle where ``link_up_i`` of that port is high.
+
+Credits
+-------
+
+Each input buffer holds 32 flits shared by the port's four VCs. Both ends apply the same accounting, so the sender never overruns the receiver:
+
+- Each VC owns two reserved slots. The other 24 form a shared pool.
+- For each VC the sender keeps ``out[v]``, the flits sent and not yet credited. The pool in use is the sum over VCs of ``max(0, out[v] - 2)``.
+- A flit on VC ``v`` can be sent when ``out[v] < 2``, or when the pool in use is below 24 and the pool has been initialized.
+- The receiver returns one credit, ``credit.valid`` with ``credit.vc``, for each flit that leaves its buffer. At most one credit per port is returned per cycle.
+
+One VC can therefore hold 26 slots. The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. Several VCs streaming together use the whole buffer and keep the link at one flit per cycle. A single VC streaming alone without end is limited to 26 flits per 28 cycles. The buffer size and the reservation are fixed by the requirements, so this limit is stated here rather than designed out.
+
+A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot.
+
+Credit-init
+-----------
+
+After reset and after every rise of ``link_up_i``, the sender holds no credits for the port. ``credit.init`` has one bit per VC and one for the pool. Bit ``v`` means that VC ``v``'s two reserved slots are free and its count is zero. The top bit means that the whole pool is free.
+
+- The receiver drives bit ``v`` while ``link_up_i`` is high, VC ``v`` holds no flit and no pending poisoned tail, and no flit has arrived on VC ``v`` since the link came up.
+- The receiver drives the pool bit while ``link_up_i`` is high, no VC holds more than two flits, and no flit has been placed in the pool since the link came up.
+- The sender takes a bit only while it waits for it. A VC whose bit has not been taken cannot send. Until the pool bit is taken, a VC can use only its reserved slots.
+
+Initializing each VC separately means that a VC whose old flits cannot leave does not hold back the credits of the other class. The bits are repeated every cycle until the first flit arrives, because the far end's ``link_up_i`` may rise later than the near end's.
+
+Local port
+==========
+
+The NI side has one valid and ready channel per class in each direction. The classes never wait on each other.
+
+- Injection: a flit is taken in a cycle where ``inject_valid_i`` and ``inject_ready_o`` are both high. ``inject_ready_o`` does not depend on ``inject_valid_i``. A packet's flits must arrive on one channel in order, head first, and a channel carries one packet at a time from head to tail.
+- Ejection: a flit is delivered in a cycle where ``eject_valid_o`` and ``eject_ready_i`` are both high. Each class carries one packet at a time from head to tail, so flits of two packets of one class never interleave.
+- ``eject_flit_o`` holds its value while ``eject_valid_o`` is high and ``eject_ready_i`` is low.
+
+An injected packet must not exceed the buffer, which the router enforces by holding ``inject_ready_o`` low. The local input has no pin register: the local route is computed in the cycle the flit is taken.
+
+Ordering
+--------
+
+Within an epoch an ordered packet takes one deterministic path and one VC on every hop, so the ordered packets of one source, destination and class arrive in injection order. Across an epoch change a packet in flight on the old path can be overtaken by a later one on the new path. While ``epoch_change_o`` is high the router holds ordered injections, and an NI that needs order across the change waits for its earlier ordered packets of that flow to be acknowledged end to end before injecting the next. Unordered packets can arrive in any order.
+
+Routing
+=======
+
+Both classes use identical, disjoint copies of one routing function. A route is computed one hop ahead: the router that forwards a head computes the route the next router will use, from the next router's coordinates and the word that router advertises on the sideband, and writes it into the header. The local input computes the route at its own router for an injected packet.
+
+Planes, networks and VCs
+------------------------
+
+Every plane has a low dimension (ld) and a high dimension (hd). In each plane a packet is in the increasing (inc) or decreasing (dec) network. The inc network only moves along hd in the plus direction and the dec network only in the minus direction, while ld hops go either way. The tables give the VC within the packet's class for every hop. VC0 is the paper's c(d,1) and VC1 is c(d,2).
+
+3D build:
+
+=============  =============  ============
+plane, net     ld hops        hd hops
+=============  =============  ============
+P0 xy, inc     x+ x- on VC0   y+ on VC0
+P0 xy, dec     x+ x- on VC1   y- on VC0
+P1 zy, inc     z+ z- on VC0   y+ on VC1
+P1 zy, dec     z+ z- on VC1   y- on VC1
+=============  =============  ============
+
+4D build:
+
+=============  ============================  ============
+plane, net     ld hops                       hd hops
+=============  ============================  ============
+P0 xy, inc     x+ x- on VC0                  y+ on VC0
+P0 xy, dec     x+ x- on VC1                  y- on VC0
+P1 yz, inc     y+ y- on VC0 (shared with P0)  z+ on VC0
+P1 yz, dec     y+ y- on VC1                  z- on VC0
+P2 zw, inc     w+ w- on VC0                  z+ on VC1
+P2 zw, dec     w+ w- on VC1                  z- on VC1
+=============  ============================  ============
+
+The last plane is P1 in 3D and P2 in 4D. The subnetwork of a packet is its plane and network, numbered ``2 * plane + net`` (xy+ = 0, xy- = 1, then zy+ and zy- in 3D, yz+, yz-, zw+ and zw- in 4D). The hop into the local port uses VC0 of the class.
+
+Route function
+--------------
+
+The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), the destination, the plane and network of the packet before ``c`` (none for an injected packet), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either bit ``q`` of ``usable[s]`` is set or the neighbor on ``q`` is the destination and bit ``q`` of ``alive`` is set. No route ever reverses the hop it arrived on.
+
+The steps below give the route exactly. The testbench reference model implements them and the scoreboard compares every route field the router writes.
+
+1. Arrival. When every offset is zero the route is candidate 0 = port 0, plane and network unchanged (P0 and inc for an injected packet). When the destination is a neighbor of ``c`` and its ``alive`` bit is clear, the route is a failure.
+2. Plane. An injected packet starts entering P0. Otherwise it starts in its plane and network. Then, repeated until the plane stays:
+
+   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork. Otherwise the packet enters P1.
+   - 3D P1 always stays.
+   - 4D P1 stays while ``off[y]`` is not zero, otherwise the packet enters P2. 4D P2 always stays.
+
+3. Network. A packet entering a plane takes inc when ``off[hd] > 0`` and dec when ``off[hd] < 0``. When ``off[hd]`` is zero it takes the network whose escape exists at ``c``: in a plane that is not the last, dec when ``c[hd] > 0`` and inc otherwise; in the last plane, inc when ``c[hd] < extent[hd]`` and dec otherwise. Two exceptions apply. A 4D packet entering P1 from the inc network of P0 with ``off[y] < 0`` takes dec, because it came through escape E1. A packet that stays in the last plane's inc network with ``off[hd] < 0`` moves to dec, because it came through escape E2.
+4. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``.
+5. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` (and in 4D P0 also ``off[z] <= 0``) and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
+6. Candidates, in this order:
+
+   - Both hops exist: the ld hop when ``uL``, then the hd hop when ``uH`` and the guard allows it. In the last plane's dec network the hd hop is offered only when ``uL`` is false, so that case yields one candidate. ``equal`` is set only in the last plane's inc network.
+   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable, with ``equal`` set.
+   - Only the ld hop exists: the ld hop when ``uL``. Otherwise, when ``off[hd]`` is zero: escape E1 in a plane that is not the last (one hd hop in the network's direction, in 4D P0 inc only when ``off[z] <= 0``), or escape E2 in the last plane's inc network (one hd+ hop). The escape hop must be usable.
+
+7. Ordered packets keep candidate 0 only, with ``equal`` clear.
+8. Failure. With no candidate the route has ``sink`` set and no candidate. The receiving router sinks the packet whole, returns its credits and pushes a fault record.
+
+The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``. The route's ``plane`` and ``net`` are ``p`` and ``n``.
+
+Every epoch's routing function is a subset of one fixed superset: these planes, networks and VC tables plus the deroutes and escapes. Its channel dependency graph is acyclic, and labels only prune it.
+
+Selection
+---------
+
+The route offers the candidates and the router chooses among them when the head is decoded and allocated:
+
+- With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is held by another packet.
+- With ``equal`` set, either candidate whose output VC is free can be taken. Which one is free to the implementation.
+- An ordered packet waits for candidate 0.
+
+Residual failures
+-----------------
+
+Some source and destination pairs still reach a failure with a single link down, for example a source on an edge row whose ld path along that row is cut. The reference model enumerates them for every single-link fault on the 4x4x4 and 3x3x3x3 meshes (``make test`` target ``route_enum``). The list is kept in the verification notes.
+
+Sideband
+========
+
+Each network port carries ``sr_sideband_t`` in each direction with no flow control. ``valid`` marks a new word. A router sends its word when it changes and at least every ``RefreshPeriod`` cycles, and keeps the last word received on each port.
+
+``sr_sb_word_t``, from its low bit:
+
+=============  ======  ==============================================================================
+field          bits    meaning
+=============  ======  ==============================================================================
+``epoch``      3:0     sender's epoch
+``label``      15:4    sender's label per subnetwork, 2 bits each (0 safe, 1 unsafe, 2 faulty)
+``usable``     39:16   per subnetwork, 4 bits: ld+, ld-, hd+, hd- from the low bit
+``alive``      47:40   per network port of the sender, bit ``port - 1``: link up and neighbor not faulty
+``stability``  53:48   stability count
+``removal``    54      the sender is being removed
+``reserved``   63:55   zero
+=============  ======  ==============================================================================
+
+Bit ``b`` of ``usable[s]`` is set when the sender's neighbor in that direction of subnetwork ``s``'s plane is alive and safe in ``s``. The ``alive`` mask lets the upstream router tell a destination that is unsafe, and still reachable, from one that is dead.
+
+In the present build the label engine is not yet in place. Each router advertises epoch 0, every label safe, and ``usable`` and ``alive`` bits equal to ``link_up_i`` of the matching port.
+
+Pipeline and latency
+====================
+
+A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles.
+
+=====  ==================================================================================
+stage  work
+=====  ==================================================================================
+1      input register at the pins (the local port computes its route here instead)
+2      buffer write, head decode at the front of the VC, preferred candidate chosen
+3      VC allocation, switch allocation with speculation, next-hop routes for both candidates
+4      buffer read, crossbar, header rewrite, output register
+=====  ==================================================================================
+
+Shared resources
+================
+
+Where requests meet on one resource the outcome is as follows.
+
+- Two heads want one output VC: the older head wins, where a head whose ``age`` has its top bit set is older, and ties are broken round-robin. Which of two equally old heads wins is free. The loser waits, or takes its other candidate.
+- A speculative and a normal request want one output port: the normal request wins in both arbiter stages, whatever the ages. A head requests speculatively only when its preferred output VC is free and has a credit. A speculative grant is used only when the same head wins VC allocation on that port in the same cycle.
+- Two flits want one output port: normal requests beat speculative ones, then older beats younger, then round-robin.
+- The two classes at the local port never share a resource. Each has its own input VC, output VC and eject queue.
+- A body flit and a head of another VC want one input port's read: the input stage of the switch allocator picks one per cycle, normal before speculative.
+
+Epochs, link down and records
+=============================
+
+These rules are part of the design. The present build does not yet contain the label engine or the reconfiguration controller, so none of this section is exercised yet.
+
+- A router starts a new epoch on a local trigger (link down or up, node-removal command, fault map override write) or on a newer epoch from a neighbor. Epochs are 4-bit counters compared by serial arithmetic.
+- Labels of a new epoch are computed from scratch and iterated with the neighbors' words of that epoch. Routing keeps the active labels, with dead ports masked at once.
+- Stability rises by one per round, is cleared by any label change and is capped by the lowest neighbor count plus one. Labels are stable when it reaches the mesh diameter.
+- Once stable, new routes carry the new epoch. Old-epoch heads in the input VCs are still honored, and the router runs the new epoch once none is left. A head whose every candidate port is down is re-routed with the new labels as soon as they are stable.
+- Link down at the sender cuts every worm that has sent its head but not its tail, and a worm whose head was not sent is released and re-routed from its own slot. The output port reports the packets that had a flit sent in the last W cycles as unconfirmed.
+- Link down at the receiver appends a poisoned tail to every worm without its tail.
+- Node removal completes only when every neighbor runs the removal epoch and holds no worm toward the node, W more cycles have passed, and the node holds no flit.
+- The fault record queue holds routing failures, cuts, unconfirmed packets, truncations and epoch changes. Overflow is counted and flagged.
+
+Reset
+=====
+
+While ``rst_ni`` is low the router drives no flit, credit or sideband valid and ``inject_ready_o`` is low. Buffered packets are lost, and no router can report them. The neighbors' link controllers see the link drop and handle it as a link down. After reset the router sends credit-init on every port whose link is up, and its local port takes flits from the second cycle after reset ends.
+
+Registers
+=========
+
+The APB port is 32 bits wide with 12 address bits and no wait states (``pready`` is high in the access phase). Writes to read-only registers are ignored. An access to an unmapped address completes with ``pslverr`` high and returns zero.
+
+===========  ===============  ======  ====================================================
+offset       name             access  content
+===========  ===============  ======  ====================================================
+0x000        ``ID``           RO      0x5352_0001
+0x004        ``BUILD``        RO      bits 3:0 ``NumDims``, 11:4 buffer depth
+0x008        ``STRAPS``       RO      bits 15:0 ``node_i``, 31:16 ``extent_i``
+0x00C        ``LINK``         RO      bit ``port - 1``: ``link_up_i``
+0x100+8p     ``FLIT_IN[p]``   RO      flits taken on port ``p``, wrapping 32-bit count
+0x104+8p     ``FLIT_OUT[p]``  RO      flits sent on port ``p``, wrapping 32-bit count
+===========  ===============  ======  ====================================================
+
+A counter read returns the value before any increment in the same cycle. ``irq_o`` is low in the present build because no interrupt source exists yet.

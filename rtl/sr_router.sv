@@ -1,0 +1,234 @@
+// Fault-tolerant planar-adaptive wormhole router, 3D or 4D build from one configuration.
+module sr_router
+  import sr_pkg::*;
+#(
+    parameter sr_cfg_t Cfg = SrCfg3d,
+    parameter type flit_t = sr_flit_t,
+    parameter type credit_t = sr_credit_t,
+    parameter type apb_req_t = sr_apb_req_t,
+    parameter type apb_rsp_t = sr_apb_rsp_t,
+    localparam int unsigned NumNetPorts = 2 * Cfg.NumDims,
+    localparam int unsigned NumPorts = NumNetPorts + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input sr_coords_t node_i,
+    input sr_coords_t extent_i,
+
+    input  logic         [NumNetPorts-1:0] link_up_i,
+    input  flit_t        [NumNetPorts-1:0] flit_i,
+    output flit_t        [NumNetPorts-1:0] flit_o,
+    input  credit_t      [NumNetPorts-1:0] credit_i,
+    output credit_t      [NumNetPorts-1:0] credit_o,
+    input  sr_sideband_t [NumNetPorts-1:0] sideband_i,
+    output sr_sideband_t [NumNetPorts-1:0] sideband_o,
+
+    input  logic           [NumClasses-1:0] inject_valid_i,
+    output logic           [NumClasses-1:0] inject_ready_o,
+    input  sr_local_flit_t [NumClasses-1:0] inject_flit_i,
+    output logic           [NumClasses-1:0] eject_valid_o,
+    input  logic           [NumClasses-1:0] eject_ready_i,
+    output sr_local_flit_t [NumClasses-1:0] eject_flit_o,
+    output logic                            epoch_change_o,
+
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    output logic     irq_o
+);
+
+  // SIDEBAND AND NEIGHBOR WORDS
+
+  sr_sb_word_t                   own_word;
+  sr_sb_word_t [NumNetPorts-1:0] neighbor_word;
+  logic        [NumNetPorts-1:0] neighbor_known;
+  sr_epoch_t                     epoch;
+
+  sr_sideband #(
+      .Cfg(Cfg)
+  ) u_sideband (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_up_i       (link_up_i),
+      .sideband_i      (sideband_i),
+      .sideband_o      (sideband_o),
+      .own_word_o      (own_word),
+      .neighbor_word_o (neighbor_word),
+      .neighbor_known_o(neighbor_known),
+      .epoch_o         (epoch)
+  );
+
+  // Port 0 is the local port, which is always up
+  logic [NumPorts-1:0] port_up;
+  assign port_up = {link_up_i & neighbor_known, 1'b1};
+
+  // ALLOCATION SIGNALS
+
+  sr_va_req_t   [NumPorts-1:0][NumVcs-1:0] va_req;
+  sr_va_grant_t [NumPorts-1:0][NumVcs-1:0] va_grant;
+  sr_va_win_t   [NumPorts-1:0][NumVcs-1:0] va_win;
+  logic         [NumPorts-1:0][NumVcs-1:0] va_alloc;
+  sr_sa_req_t   [NumPorts-1:0][NumVcs-1:0] sa_req;
+  sr_st_grant_t [NumPorts-1:0]             st_grant;
+  sr_xbar_sel_t [NumPorts-1:0]             xbar_sel;
+  logic         [NumPorts-1:0][NumVcs-1:0] ovc_free;
+  logic         [NumPorts-1:0][NumVcs-1:0] ovc_credit;
+  sr_flit_t     [NumPorts-1:0]             in_flit;
+  sr_flit_t     [NumPorts-1:0]             out_flit;
+
+  // LOCAL INPUT
+
+  sr_local_input #(
+      .Cfg(Cfg)
+  ) u_local_input (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .node_i         (node_i),
+      .extent_i       (extent_i),
+      .own_word_i     (own_word),
+      .neighbor_word_i(neighbor_word),
+      .port_up_i      (port_up),
+      .epoch_i        (epoch),
+      .inject_valid_i (inject_valid_i),
+      .inject_ready_o (inject_ready_o),
+      .inject_flit_i  (inject_flit_i),
+      .va_req_o       (va_req[0]),
+      .va_grant_i     (va_grant[0]),
+      .sa_req_o       (sa_req[0]),
+      .st_grant_i     (st_grant[0]),
+      .st_flit_o      (in_flit[0])
+  );
+
+  // NETWORK INPUTS
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_input
+    sr_input_port #(
+        .Cfg      (Cfg),
+        .PortIndex(sr_port_t'(n + 1)),
+        .flit_t   (flit_t),
+        .credit_t (credit_t)
+    ) u_input_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .node_i         (node_i),
+        .extent_i       (extent_i),
+        .link_up_i      (link_up_i[n]),
+        .flit_i         (flit_i[n]),
+        .credit_o       (credit_o[n]),
+        .neighbor_word_i(neighbor_word),
+        .port_up_i      (port_up),
+        .epoch_i        (epoch),
+        .va_req_o       (va_req[n+1]),
+        .va_grant_i     (va_grant[n+1]),
+        .sa_req_o       (sa_req[n+1]),
+        .st_grant_i     (st_grant[n+1]),
+        .st_flit_o      (in_flit[n+1])
+    );
+  end
+
+  // ALLOCATORS
+
+  sr_vc_alloc #(
+      .Cfg(Cfg)
+  ) u_vc_alloc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (va_req),
+      .ovc_free_i(ovc_free),
+      .grant_o   (va_grant),
+      .win_o     (va_win),
+      .alloc_o   (va_alloc)
+  );
+
+  sr_sw_alloc #(
+      .Cfg(Cfg)
+  ) u_sw_alloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (sa_req),
+      .ovc_free_i  (ovc_free),
+      .ovc_credit_i(ovc_credit),
+      .va_win_i    (va_win),
+      .st_grant_o  (st_grant),
+      .xbar_sel_o  (xbar_sel)
+  );
+
+  // CROSSBAR
+
+  sr_crossbar #(
+      .Cfg(Cfg)
+  ) u_crossbar (
+      .in_flit_i (in_flit),
+      .sel_i     (xbar_sel),
+      .out_flit_o(out_flit)
+  );
+
+  // LOCAL OUTPUT
+
+  sr_local_output #(
+      .Cfg(Cfg)
+  ) u_local_output (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .xbar_flit_i  (out_flit[0]),
+      .sel_i        (xbar_sel[0]),
+      .alloc_i      (va_alloc[0]),
+      .ovc_free_o   (ovc_free[0]),
+      .ovc_credit_o (ovc_credit[0]),
+      .eject_valid_o(eject_valid_o),
+      .eject_ready_i(eject_ready_i),
+      .eject_flit_o (eject_flit_o)
+  );
+
+  // NETWORK OUTPUTS
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_output
+    sr_output_port #(
+        .Cfg     (Cfg),
+        .flit_t  (flit_t),
+        .credit_t(credit_t)
+    ) u_output_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .link_up_i   (link_up_i[n]),
+        .credit_i    (credit_i[n]),
+        .flit_o      (flit_o[n]),
+        .xbar_flit_i (out_flit[n+1]),
+        .sel_i       (xbar_sel[n+1]),
+        .alloc_i     (va_alloc[n+1]),
+        .ovc_free_o  (ovc_free[n+1]),
+        .ovc_credit_o(ovc_credit[n+1])
+    );
+  end
+
+  // REGISTERS
+
+  logic [NumNetPorts-1:0] flit_in_pulse;
+  logic [NumNetPorts-1:0] flit_out_pulse;
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_count
+    assign flit_in_pulse[n]  = flit_i[n].valid & link_up_i[n];
+    assign flit_out_pulse[n] = flit_o[n].valid & link_up_i[n];
+  end
+
+  sr_regs #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .apb_req_i (apb_req_i),
+      .apb_rsp_o (apb_rsp_o),
+      .irq_o     (irq_o),
+      .node_i    (node_i),
+      .extent_i  (extent_i),
+      .link_up_i (link_up_i),
+      .flit_in_i (flit_in_pulse),
+      .flit_out_i(flit_out_pulse)
+  );
+
+  // No epoch change exists before the reconfiguration controller
+  assign epoch_change_o = 1'b0;
+
+endmodule
