@@ -84,7 +84,7 @@ field       bits   meaning
 Header
 ------
 
-The header is ``sr_header_t`` in ``data[72:0]`` of every head flit. Bits 127 to 73 of a head and all bits of other flits are payload and cross the router unchanged.
+The header is ``sr_header_t`` in ``data[73:0]`` of every head flit. Bits 127 to 74 of a head and all bits of other flits are payload and cross the router unchanged.
 
 ================  ======  ====================================================================
 field             bits    meaning
@@ -94,9 +94,9 @@ field             bits    meaning
 ``msg_class``     32      0 request, 1 response
 ``ordered``       33      the packet takes the deterministic path
 ``epoch``         37:34   epoch under which ``route`` was computed
-``route``         52:38   route at the receiving router, ``sr_route_t`` below
-``age``           56:53   saturating count of cycles the head has waited
-``tag``           72:57   NI packet tag, quoted by fault records
+``route``         53:38   route at the receiving router, ``sr_route_t`` below
+``age``           57:54   cycles the head lost in allocation after its first request, summed over hops, saturating at 15
+``tag``           73:58   NI packet tag, quoted by fault records
 ================  ======  ====================================================================
 
 ``sr_route_t``, from its low bit:
@@ -111,9 +111,10 @@ field             bits  meaning
 ``plane``         2     plane at the receiving router
 ``equal``         1     both candidates are equal choices, else candidate 0 is preferred
 ``sink``          1     the receiving router sinks the packet whole
-================  ======  ====================================================================
+``suspect``       1     the destination has been seen dead from one of its neighbors
+================  ====  ====================================================================
 
-At injection the NI fills ``dst``, ``ordered``, ``tag`` and the payload. The router overwrites ``src`` with ``node_i``, ``msg_class`` with the channel's class, ``age`` with 0, and ``epoch`` and ``route`` with its own values. At every hop the router rewrites ``route``, ``epoch`` and ``age`` of the head it forwards. A packet ejected at the local port carries the route computed for the ejecting router, whose candidate 0 is port 0.
+At injection the NI fills ``dst``, ``ordered``, ``tag`` and the payload. The router overwrites ``src`` with ``node_i``, ``msg_class`` with the channel's class, ``age`` with 0, and ``epoch`` and ``route`` with its own values. At every hop the router rewrites ``route``, ``epoch`` and ``age`` of a head it forwards to a network port. A head ejected at the local port is delivered as it arrived, so its route is the one computed for the ejecting router, whose candidate 0 is port 0.
 
 Network links and credits
 =========================
@@ -139,6 +140,7 @@ Each input buffer holds 32 flits shared by the port's four VCs. Both ends apply 
 - For each VC the sender keeps ``out[v]``, the flits sent and not yet credited. The pool in use is the sum over VCs of ``max(0, out[v] - 2)``.
 - A flit on VC ``v`` can be sent when ``out[v] < 2``, or when the pool in use is below 24 and the pool has been initialized.
 - The receiver returns one credit, ``credit.valid`` with ``credit.vc``, for each flit that leaves its buffer. At most one credit per port is returned per cycle.
+- Flits left in a VC from before the link came up return no credit, because the sender cleared its counts. A VC returns credits again once it has been empty since the link came up, which is also when its credit-init bit is driven.
 
 One VC can therefore hold 26 slots. The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. Several VCs streaming together use the whole buffer and keep the link at one flit per cycle. A single VC streaming alone without end is limited to 26 flits per 28 cycles. The buffer size and the reservation are fixed by the requirements, so this limit is stated here rather than designed out.
 
@@ -158,7 +160,7 @@ Initializing each VC separately means that a VC whose old flits cannot leave doe
 Local port
 ==========
 
-The NI side has one valid and ready channel per class in each direction. The classes never wait on each other.
+The NI side has one valid and ready channel per class in each direction. A blocked class never holds up the other. The two classes share one buffer write per cycle, so when both inject in the same cycle one of the two flits enters the pipeline a cycle later.
 
 - Injection: a flit is taken in a cycle where ``inject_valid_i`` and ``inject_ready_o`` are both high. ``inject_ready_o`` does not depend on ``inject_valid_i``. A packet's flits must arrive on one channel in order, head first, and a channel carries one packet at a time from head to tail.
 - Ejection: a flit is delivered in a cycle where ``eject_valid_o`` and ``eject_ready_i`` are both high. Each class carries one packet at a time from head to tail, so flits of two packets of one class never interleave.
@@ -170,6 +172,8 @@ Ordering
 --------
 
 Within an epoch an ordered packet takes one deterministic path and one VC on every hop, so the ordered packets of one source, destination and class arrive in injection order. Across an epoch change a packet in flight on the old path can be overtaken by a later one on the new path. While ``epoch_change_o`` is high the router holds ordered injections, and an NI that needs order across the change waits for its earlier ordered packets of that flow to be acknowledged end to end before injecting the next. Unordered packets can arrive in any order.
+
+The indication cannot cover ordered packets that were already in flight when it rose: a packet held up on the old path can be overtaken by a later packet that a new route sends around the failure. An NI that needs order across epochs must therefore also number the ordered packets of each flow in their payload and restore the order at the destination, with a bounded window of packets not yet acknowledged. The router does not look at the number.
 
 Routing
 =======
@@ -210,30 +214,34 @@ The last plane is P1 in 3D and P2 in 4D. The subnetwork of a packet is its plane
 Route function
 --------------
 
-The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), the destination, the plane and network of the packet before ``c`` (none for an injected packet), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either bit ``q`` of ``usable[s]`` is set or the neighbor on ``q`` is the destination and bit ``q`` of ``alive`` is set. No route ever reverses the hop it arrived on.
+The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. No route ever reverses the hop it arrived on. Plane numbers beyond the build's last plane and destinations outside the extent are not used.
 
 The steps below give the route exactly. The testbench reference model implements them and the scoreboard compares every route field the router writes.
 
-1. Arrival. When every offset is zero the route is candidate 0 = port 0, plane and network unchanged (P0 and inc for an injected packet). When the destination is a neighbor of ``c`` and its ``alive`` bit is clear, the route is a failure.
-2. Plane. An injected packet starts entering P0. Otherwise it starts in its plane and network. Then, repeated until the plane stays:
+1. Arrival. When every offset is zero the route is candidate 0 = port 0, with the plane, network and ``suspect`` of the route before ``c`` (P0, inc and clear for a fresh packet).
+2. Plane. A fresh packet starts entering P0. Otherwise it starts in its plane and network. Then, repeated until the plane stays:
 
-   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork. Otherwise the packet enters P1.
+   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork (when entering, the subnetwork of the network that the sign of ``off[y]`` selects). Otherwise the packet enters P1.
    - 3D P1 always stays.
    - 4D P1 stays while ``off[y]`` is not zero, otherwise the packet enters P2. 4D P2 always stays.
 
-3. Network. A packet entering a plane takes inc when ``off[hd] > 0`` and dec when ``off[hd] < 0``. When ``off[hd]`` is zero it takes the network whose escape exists at ``c``: in a plane that is not the last, dec when ``c[hd] > 0`` and inc otherwise; in the last plane, inc when ``c[hd] < extent[hd]`` and dec otherwise. Two exceptions apply. A 4D packet entering P1 from the inc network of P0 with ``off[y] < 0`` takes dec, because it came through escape E1. A packet that stays in the last plane's inc network with ``off[hd] < 0`` moves to dec, because it came through escape E2.
-4. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``.
-5. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` (and in 4D P0 also ``off[z] <= 0``) and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
-6. Candidates, in this order:
+3. Network. A packet entering a plane takes inc when ``off[hd] > 0`` and dec when ``off[hd] < 0``. When ``off[hd]`` is zero it takes the network whose escape exists at ``c``: in a plane that is not the last, dec when ``c[hd] > 0`` and inc otherwise; in the last plane, inc when ``c[hd] < extent[hd]`` and dec otherwise. Two exceptions apply. A 4D packet that is not fresh, was in P0's inc network before ``c`` and enters P1 with ``off[y] < 0`` takes dec, because it came through escape E1. A packet that stays in the last plane's inc network with ``off[hd] < 0`` moves to dec, because it came through escape E2.
+4. Destination check. When the destination is the neighbor of ``c`` on port ``q`` and bit ``q - 1`` of ``alive`` is clear, the destination has been seen dead from one of its neighbors. If ``suspect`` was already set, the route is a failure. Otherwise the route sets ``suspect`` and routing goes on, so a destination behind one dead link is reached from another side. ``suspect`` stays set for the rest of the packet's path. The port ``q`` can be the arrival port. Because every neighbor of a dead node sees it dead, a packet for a dead node is sunk at the latest when it reaches the second of them, and earlier where no candidate is left.
+5. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``.
+6. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` (and in 4D P0 inc also ``off[z] <= 0``) and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
+7. Candidates, in this order:
 
-   - Both hops exist: the ld hop when ``uL``, then the hd hop when ``uH`` and the guard allows it. In the last plane's dec network the hd hop is offered only when ``uL`` is false, so that case yields one candidate. ``equal`` is set only in the last plane's inc network.
-   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable, with ``equal`` set.
+   - Both hops exist: the ld hop when ``uL``, then the hd hop when ``uH`` and the guard allows it. In the last plane's dec network the hd hop is offered only when ``uL`` is false.
+   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable.
    - Only the ld hop exists: the ld hop when ``uL``. Otherwise, when ``off[hd]`` is zero: escape E1 in a plane that is not the last (one hd hop in the network's direction, in 4D P0 inc only when ``off[z] <= 0``), or escape E2 in the last plane's inc network (one hd+ hop). The escape hop must be usable.
 
-7. Ordered packets keep candidate 0 only, with ``equal`` clear.
-8. Failure. With no candidate the route has ``sink`` set and no candidate. The receiving router sinks the packet whole, returns its credits and pushes a fault record.
+   ``equal`` is set exactly when two candidates are offered in the last plane's inc network or by a deroute.
+8. Ordered packets keep candidate 0 only, with ``equal`` clear.
+9. Failure. With no candidate the route has ``sink`` set and no candidate. The receiving router sinks the packet whole, returns its credits and pushes a fault record.
 
-The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``. The route's ``plane`` and ``net`` are ``p`` and ``n``.
+Candidate ports that are not valid are zero. Every route, a failure included, carries ``p`` and ``n`` as its ``plane`` and ``net``, except the arrival route of step 1, and carries ``suspect``.
+
+The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``.
 
 Every epoch's routing function is a subset of one fixed superset: these planes, networks and VC tables plus the deroutes and escapes. Its channel dependency graph is acyclic, and labels only prune it.
 
@@ -270,7 +278,11 @@ field          bits    meaning
 ``reserved``   63:55   zero
 =============  ======  ==============================================================================
 
+Labels follow the PN fault model of the planar adaptive fault-tolerant routing paper, Section 3, formed separately in each subnetwork. A neighbor counts as faulty when its link is down, when it advertises removal, or when the fault map override names it. Mesh edges are not faults. Every fault-free node starts safe in every subnetwork. A node becomes unsafe in a plus subnetwork when its ld- and hd+ neighbors, or its ld+ and hd+ neighbors, are both faulty or unsafe in that subnetwork, and likewise in a minus subnetwork with hd-. The rule is applied until nothing changes.
+
 Bit ``b`` of ``usable[s]`` is set when the sender's neighbor in that direction of subnetwork ``s``'s plane is alive and safe in ``s``. The ``alive`` mask lets the upstream router tell a destination that is unsafe, and still reachable, from one that is dead.
+
+A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks.
 
 In the present build the label engine is not yet in place. Each router advertises epoch 0, every label safe, and ``usable`` and ``alive`` bits equal to ``link_up_i`` of the matching port.
 

@@ -89,6 +89,7 @@ package sr_pkg;
   // HEADER AND ROUTE
 
   typedef struct packed {
+    logic               suspect;    // destination already seen dead from one neighbor
     logic               sink;       // receiving router sinks the packet whole
     logic               equal;      // candidates are equal choices, else cand 0 first
     logic [1:0]         plane;      // plane at the receiving router

@@ -1,0 +1,706 @@
+package sr_ref_pkg;
+  import sr_pkg::*;
+
+  // Port numbering, planes and VCs are derived afresh rather than taken from
+  // sr_pkg, so the model shares no helper with the RTL it checks.
+
+  // PORTS
+
+  function automatic int unsigned ref_port_dim(sr_port_t port);
+    return (int'(port) - 1) / 2;
+  endfunction
+
+  function automatic bit ref_port_minus(sr_port_t port);
+    return (int'(port) % 2) == 0;
+  endfunction
+
+  function automatic sr_port_t ref_dim_port(int unsigned dim, bit minus);
+    return sr_port_t'(1 + 2 * dim + (minus ? 1 : 0));
+  endfunction
+
+  function automatic sr_port_t ref_reverse(sr_port_t port);
+    return ref_dim_port(ref_port_dim(port), !ref_port_minus(port));
+  endfunction
+
+  function automatic bit ref_port_exists(int unsigned num_dims, sr_coords_t node,
+                                         sr_coords_t extent, sr_port_t port);
+    int unsigned dim;
+    if (port == 0 || int'(port) > 2 * int'(num_dims)) return 0;
+    dim = ref_port_dim(port);
+    if (ref_port_minus(port)) return node[dim] != 0;
+    return node[dim] < extent[dim];
+  endfunction
+
+  function automatic sr_coords_t ref_step(sr_coords_t node, sr_port_t port);
+    sr_coords_t next;
+    int unsigned dim;
+    next = node;
+    dim = ref_port_dim(port);
+    if (ref_port_minus(port)) next[dim] = node[dim] - 1'b1;
+    else next[dim] = node[dim] + 1'b1;
+    return next;
+  endfunction
+
+  // PLANES
+
+  function automatic int unsigned ref_last_plane(int unsigned num_dims);
+    return num_dims - 2;
+  endfunction
+
+  function automatic int unsigned ref_num_subnets(int unsigned num_dims);
+    return 2 * (num_dims - 1);
+  endfunction
+
+  // 3D: P0 (x, y), P1 (z, y).  4D: P0 (x, y), P1 (y, z), P2 (w, z)
+  function automatic int unsigned ref_ld(int unsigned num_dims, int unsigned plane);
+    if (plane == 0) return 0;
+    if (num_dims == 3) return 2;
+    return (plane == 1) ? 1 : 3;
+  endfunction
+
+  function automatic int unsigned ref_hd(int unsigned num_dims, int unsigned plane);
+    if (num_dims == 3 || plane == 0) return 1;
+    return 2;
+  endfunction
+
+  // Bit of a usable nibble for a hop on the given port, -1 when off the plane
+  function automatic int ref_usable_bit(int unsigned num_dims, int unsigned plane, sr_port_t port);
+    int unsigned dim;
+    if (port == 0) return -1;
+    dim = ref_port_dim(port);
+    if (dim == ref_ld(num_dims, plane)) return ref_port_minus(port) ? 1 : 0;
+    if (dim == ref_hd(num_dims, plane)) return ref_port_minus(port) ? 3 : 2;
+    return -1;
+  endfunction
+
+  // VC TABLES
+
+  // Ports off the plane are not in the tables and give 0
+  function automatic bit ref_vc(int unsigned num_dims, logic [1:0] plane, sr_net_e net,
+                                sr_port_t port);
+    int unsigned dim;
+    if (port == 0) return 0;
+    dim = ref_port_dim(port);
+    if (dim == ref_ld(num_dims, int'(plane))) return net == NetDec;
+    if (dim == ref_hd(num_dims, int'(plane))) begin
+      if (num_dims == 3) return plane == 2'd1;
+      return plane == 2'd2;
+    end
+    return 0;
+  endfunction
+
+  // ROUTE FUNCTION
+
+  function automatic bit ref_hop_usable(int unsigned num_dims, sr_coords_t node,
+                                        sr_coords_t extent, sr_port_t arrive, sr_coords_t dst,
+                                        int unsigned subnet, sr_port_t port,
+                                        logic [MaxSubnets-1:0][3:0] usable,
+                                        logic [MaxNetPorts-1:0] alive);
+    int bit_index;
+    if (!ref_port_exists(num_dims, node, extent, port)) return 0;
+    if (port == arrive) return 0;
+    bit_index = ref_usable_bit(num_dims, subnet / 2, port);
+    if (bit_index >= 0 && usable[subnet][bit_index]) return 1;
+    return ref_step(node, port) == dst && alive[int'(port) - 1];
+  endfunction
+
+  function automatic sr_route_t ref_route(int unsigned num_dims, sr_coords_t node,
+                                          sr_coords_t extent, sr_port_t arrive, bit fresh,
+                                          sr_coords_t dst, logic [1:0] plane, sr_net_e net,
+                                          bit ordered, bit suspect,
+                                          logic [MaxSubnets-1:0][3:0] usable,
+                                          logic [MaxNetPorts-1:0] alive);
+    sr_route_t route;
+    int off[MaxDims];
+    int distance;
+    int unsigned last;
+    int unsigned cur_plane;
+    bit dec;
+    bit entering;
+    bit from_p0_inc;
+    bit was_suspect;
+    bit deroute;
+    int unsigned ld;
+    int unsigned hd;
+    int unsigned subnet;
+    bit has_ld;
+    bit has_hd;
+    bit use_ld;
+    bit use_hd;
+    bit guard;
+    sr_port_t ld_port;
+    sr_port_t hd_port;
+    sr_port_t cands[2];
+    int count;
+
+    route = '0;
+    last = ref_last_plane(num_dims);
+    was_suspect = fresh ? 1'b0 : suspect;
+    distance = 0;
+    for (int d = 0; d < MaxDims; d++) begin
+      off[d] = (d < int'(num_dims)) ? int'(dst[d]) - int'(node[d]) : 0;
+      distance += (off[d] < 0) ? -off[d] : off[d];
+    end
+
+    // ARRIVAL
+    if (distance == 0) begin
+      route.plane = fresh ? 2'd0 : plane;
+      route.net = fresh ? NetInc : net;
+      route.suspect = was_suspect;
+      route.cand_valid = 2'b01;
+      return route;
+    end
+
+    // PLANE
+    cur_plane = fresh ? 0 : int'(plane);
+    dec = fresh ? 1'b0 : (net == NetDec);
+    entering = fresh;
+    from_p0_inc = !fresh && plane == 2'd0 && net == NetInc;
+    forever begin
+      if (cur_plane == 0) begin
+        bit y_only;
+        bit in_direction;
+        bit y_dec;
+        if (off[0] != 0) break;
+        y_only = off[1] != 0;
+        for (int d = 2; d < int'(num_dims); d++) if (off[d] != 0) y_only = 0;
+        y_dec = off[1] < 0;
+        in_direction = entering || (y_dec == dec);
+
+        // In direction, so the subnetwork of the sign is also the packet's own
+        if (y_only && in_direction &&
+            ref_hop_usable(num_dims, node, extent, arrive, dst, y_dec ? 1 : 0,
+                           ref_dim_port(1, y_dec), usable, alive))
+          break;
+        cur_plane = 1;
+        entering = 1;
+      end else if (num_dims == 4 && cur_plane == 1) begin
+        if (off[1] != 0) break;
+        cur_plane = 2;
+        entering = 1;
+      end else begin
+        break;
+      end
+    end
+
+    // NETWORK
+    ld = ref_ld(num_dims, cur_plane);
+    hd = ref_hd(num_dims, cur_plane);
+    if (entering) begin
+      if (off[hd] > 0) dec = 0;
+      else if (off[hd] < 0) dec = 1;
+      else if (cur_plane != last) dec = node[hd] > 0;
+      else dec = !(node[hd] < extent[hd]);
+      if (num_dims == 4 && cur_plane == 1 && from_p0_inc && off[1] < 0) dec = 1;
+    end else if (cur_plane == last && !dec && off[hd] < 0) begin
+      dec = 1;
+    end
+    subnet = 2 * cur_plane + (dec ? 1 : 0);
+    route.plane = 2'(cur_plane);
+    route.net = dec ? NetDec : NetInc;
+    route.suspect = was_suspect;
+
+    // DESTINATION CHECK
+    if (distance == 1) begin
+      for (int d = 0; d < int'(num_dims); d++) begin
+        if (off[d] != 0 && !alive[int'(ref_dim_port(d, off[d] < 0)) - 1]) begin
+          if (was_suspect) begin
+            route.sink = 1'b1;
+            return route;
+          end
+          route.suspect = 1'b1;
+        end
+      end
+    end
+
+    // HOPS
+    has_ld = off[ld] != 0;
+    ld_port = ref_dim_port(ld, off[ld] < 0);
+    has_hd = dec ? (off[hd] < 0) : (off[hd] > 0);
+    hd_port = ref_dim_port(hd, dec);
+    use_ld = has_ld && ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, ld_port,
+                                      usable, alive);
+    use_hd = has_hd && ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, hd_port,
+                                      usable, alive);
+
+    // GUARD
+    guard = 1;
+    if (has_ld && has_hd && (off[hd] == 1 || off[hd] == -1) && use_ld) begin
+      int next_hd;
+      next_hd = int'(node[hd]) + (dec ? -1 : 1);
+      if (dec) guard = (cur_plane != last) && next_hd > 0;
+      else guard = next_hd < int'(extent[hd]) &&
+                   !(num_dims == 4 && cur_plane == 0 && off[2] > 0);
+    end
+
+    // CANDIDATES
+    count = 0;
+    cands[0] = '0;
+    cands[1] = '0;
+    deroute = 0;
+    if (has_ld && has_hd) begin
+      if (use_ld) cands[count++] = ld_port;
+      if (use_hd && guard && !(cur_plane == last && dec && use_ld)) cands[count++] = hd_port;
+    end else if (has_hd) begin
+      if (use_hd) begin
+        cands[count++] = hd_port;
+      end else if (cur_plane == last) begin
+        deroute = 1;
+        for (int minus = 0; minus < 2; minus++) begin
+          sr_port_t port;
+          port = ref_dim_port(ld, minus != 0);
+          if (ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, port, usable, alive))
+            cands[count++] = port;
+        end
+      end
+    end else if (has_ld) begin
+      if (use_ld) begin
+        cands[count++] = ld_port;
+      end else if (off[hd] == 0) begin
+        bit allowed;
+        sr_port_t escape;
+        if (cur_plane != last) begin
+          escape = hd_port;
+          allowed = !(num_dims == 4 && cur_plane == 0 && !dec && off[2] > 0);
+        end else begin
+          escape = ref_dim_port(hd, 0);
+          allowed = !dec;
+        end
+        if (allowed && ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, escape,
+                                      usable, alive))
+          cands[count++] = escape;
+      end
+    end
+    route.equal = count == 2 && (deroute || (cur_plane == last && !dec));
+
+    // ORDERED AND FAILURE
+    if (ordered) begin
+      if (count > 1) count = 1;
+      route.equal = 1'b0;
+    end
+    if (count == 0) route.sink = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      route.cand_port[i] = cands[i];
+      route.cand_valid[i] = 1'b1;
+    end
+    return route;
+  endfunction
+
+  // WALK RESULT
+
+  typedef struct {
+    bit          failure;    // some path reaches a sink
+    bit          loop;       // some path returns to a state it has left
+    bit          over_bound; // some path is longer than the hop bound
+    bit          dead_hop;   // a candidate names a missing port, a down link or a faulty node
+    int          min_hops;   // over the paths that arrive, -1 when none does
+    int          max_hops;
+    longint      paths;      // paths that arrive
+    int unsigned routes;     // route computations made by the walk
+  } sr_walk_t;
+
+  localparam int WalkFailure = 1;
+  localparam int WalkLoop = 2;
+  localparam int WalkOverBound = 4;
+  localparam int WalkDeadHop = 8;
+
+  // MESH
+
+  class sr_ref_mesh;
+    int unsigned num_dims;
+    sr_coords_t  extent;
+    int unsigned num_nodes;
+    int unsigned hop_bound;
+
+    bit          faulty[];
+    bit          link_is_down[];  // node * MaxNetPorts + port - 1
+    sr_label_e   labels[];    // node * MaxSubnets + subnet
+
+    // Walk memo, valid for one destination and one fault map
+    protected int          memo_dst;
+    protected bit          memo_ordered;
+    protected byte         color[];
+    protected bit          memo_fail[];
+    protected bit          memo_loop[];
+    protected bit          memo_dead[];
+    protected int          memo_min[];
+    protected int          memo_max[];
+    protected longint      memo_paths[];
+
+    function new(int unsigned num_dims, sr_coords_t extent);
+      int unsigned diameter;
+      this.num_dims = num_dims;
+      this.extent = extent;
+      for (int d = int'(num_dims); d < MaxDims; d++) this.extent[d] = '0;
+      num_nodes = 1;
+      diameter = 0;
+      for (int d = 0; d < int'(num_dims); d++) begin
+        num_nodes *= int'(this.extent[d]) + 1;
+        diameter += int'(this.extent[d]);
+      end
+      hop_bound = 2 * diameter;
+      faulty = new[num_nodes];
+      link_is_down = new[num_nodes * MaxNetPorts];
+      labels = new[num_nodes * MaxSubnets];
+      foreach (labels[i]) labels[i] = LabelSafe;
+      color = new[num_nodes * MaxPorts * 16];
+      memo_fail = new[color.size()];
+      memo_loop = new[color.size()];
+      memo_dead = new[color.size()];
+      memo_min = new[color.size()];
+      memo_max = new[color.size()];
+      memo_paths = new[color.size()];
+      memo_dst = -1;
+    endfunction
+
+    // NODES AND LINKS
+
+    function int unsigned node_index(sr_coords_t node);
+      int unsigned id;
+      id = 0;
+      for (int d = int'(num_dims) - 1; d >= 0; d--) id = id * (int'(extent[d]) + 1) + int'(node[d]);
+      return id;
+    endfunction
+
+    function sr_coords_t coords(int unsigned id);
+      sr_coords_t node;
+      node = '0;
+      for (int d = 0; d < int'(num_dims); d++) begin
+        node[d] = sr_coord_t'(id % (int'(extent[d]) + 1));
+        id = id / (int'(extent[d]) + 1);
+      end
+      return node;
+    endfunction
+
+    function bit inside_mesh(sr_coords_t node);
+      for (int d = 0; d < MaxDims; d++) begin
+        if (d < int'(num_dims) && node[d] > extent[d]) return 0;
+        if (d >= int'(num_dims) && node[d] != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit exists(sr_coords_t node, sr_port_t port);
+      return ref_port_exists(num_dims, node, extent, port);
+    endfunction
+
+    function sr_coords_t neighbor(sr_coords_t node, sr_port_t port);
+      return ref_step(node, port);
+    endfunction
+
+    function void invalidate();
+      memo_dst = -1;
+    endfunction
+
+    function void set_link_down(sr_coords_t node, sr_port_t port, bit down);
+      int unsigned near_id;
+      int unsigned far_id;
+      if (!exists(node, port)) begin
+        $error("sr_ref_mesh: no link on port %0d of node %h", port, node);
+        return;
+      end
+      near_id = node_index(node) * MaxNetPorts + int'(port) - 1;
+      far_id = node_index(neighbor(node, port)) * MaxNetPorts + int'(ref_reverse(port)) - 1;
+      link_is_down[near_id] = down;
+      link_is_down[far_id] = down;
+      invalidate();
+    endfunction
+
+    function void set_node_faulty(sr_coords_t node, bit faulty);
+      int unsigned id;
+      id = node_index(node);
+      this.faulty[id] = faulty;
+      invalidate();
+    endfunction
+
+    function void clear_faults();
+      foreach (faulty[i]) faulty[i] = 0;
+      foreach (link_is_down[i]) link_is_down[i] = 0;
+      foreach (labels[i]) labels[i] = LabelSafe;
+      invalidate();
+    endfunction
+
+    function bit link_down(sr_coords_t node, sr_port_t port);
+      int unsigned id;
+      id = node_index(node) * MaxNetPorts + int'(port) - 1;
+      return link_is_down[id];
+    endfunction
+
+    // Link up and neighbor fault-free, seen from node
+    function bit port_alive(sr_coords_t node, sr_port_t port);
+      int unsigned id;
+      if (!exists(node, port)) return 0;
+      id = node_index(neighbor(node, port));
+      return !link_down(node, port) && !faulty[id];
+    endfunction
+
+    // LABELS
+
+    function sr_label_e label(sr_coords_t node, int unsigned subnet);
+      int unsigned id;
+      id = node_index(node) * MaxSubnets + subnet;
+      return labels[id];
+    endfunction
+
+    // A missing neighbor at the mesh edge does not count against the node
+    protected function bit blocked(sr_coords_t node, sr_port_t port, int unsigned subnet);
+      if (!exists(node, port)) return 0;
+      if (!port_alive(node, port)) return 1;
+      return label(neighbor(node, port), subnet) == LabelUnsafe;
+    endfunction
+
+    function void compute_labels();
+      for (int unsigned subnet = 0; subnet < MaxSubnets; subnet++) begin
+        int unsigned plane;
+        bit changed;
+        sr_port_t ld_plus;
+        sr_port_t ld_minus;
+        sr_port_t hd_port;
+        plane = subnet / 2;
+        for (int unsigned id = 0; id < num_nodes; id++)
+          labels[id * MaxSubnets + subnet] = faulty[id] ? LabelFaulty : LabelSafe;
+        if (subnet >= ref_num_subnets(num_dims)) continue;
+        ld_plus = ref_dim_port(ref_ld(num_dims, plane), 0);
+        ld_minus = ref_dim_port(ref_ld(num_dims, plane), 1);
+        hd_port = ref_dim_port(ref_hd(num_dims, plane), subnet % 2 == 1);
+
+        // Unsafe only grows, so the sweep ends at the least fixpoint
+        do begin
+          changed = 0;
+          for (int unsigned id = 0; id < num_nodes; id++) begin
+            sr_coords_t node;
+            if (labels[id * MaxSubnets + subnet] != LabelSafe) continue;
+            node = coords(id);
+            if (blocked(node, hd_port, subnet) &&
+                (blocked(node, ld_plus, subnet) || blocked(node, ld_minus, subnet))) begin
+              labels[id * MaxSubnets + subnet] = LabelUnsafe;
+              changed = 1;
+            end
+          end
+        end while (changed);
+      end
+      invalidate();
+    endfunction
+
+    // ADVERTISED MASKS
+
+    function logic [MaxNetPorts-1:0] alive(sr_coords_t node);
+      logic [MaxNetPorts-1:0] mask;
+      mask = '0;
+      for (int port = 1; port <= 2 * int'(num_dims); port++)
+        mask[port - 1] = port_alive(node, sr_port_t'(port));
+      return mask;
+    endfunction
+
+    function logic [MaxSubnets-1:0][3:0] usable(sr_coords_t node);
+      logic [MaxSubnets-1:0][3:0] mask;
+      mask = '0;
+      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++) begin
+        int unsigned plane;
+        plane = subnet / 2;
+        for (int unsigned b = 0; b < 4; b++) begin
+          sr_port_t port;
+          port = ref_dim_port(b < 2 ? ref_ld(num_dims, plane) : ref_hd(num_dims, plane), b % 2 == 1);
+          mask[subnet][b] = port_alive(node, port) &&
+                            label(neighbor(node, port), subnet) == LabelSafe;
+        end
+      end
+      return mask;
+    endfunction
+
+    function sr_sb_word_t word(sr_coords_t node);
+      sr_sb_word_t w;
+      w = '0;
+      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++)
+        w.label[subnet] = label(node, subnet);
+      w.usable = usable(node);
+      w.alive = alive(node);
+      return w;
+    endfunction
+
+    function sr_route_t route_at(sr_coords_t node, sr_port_t arrive, bit fresh, sr_coords_t dst,
+                                 logic [1:0] plane, sr_net_e net, bit ordered, bit suspect);
+      return ref_route(num_dims, node, extent, arrive, fresh, dst, plane, net, ordered, suspect,
+                       usable(node), alive(node));
+    endfunction
+
+    // WALK
+
+    function int unsigned manhattan(sr_coords_t a, sr_coords_t b);
+      int unsigned sum;
+      sum = 0;
+      for (int d = 0; d < int'(num_dims); d++)
+        sum += (a[d] > b[d]) ? int'(a[d]) - int'(b[d]) : int'(b[d]) - int'(a[d]);
+      return sum;
+    endfunction
+
+    protected function int unsigned state_id(sr_coords_t node, sr_port_t arrive,
+                                             logic [1:0] plane, sr_net_e net, bit suspect);
+      return ((node_index(node) * MaxPorts + int'(arrive)) * 4 + int'(plane)) * 4 +
+             int'(net) * 2 + int'(suspect);
+    endfunction
+
+    // Follows every candidate of every route from src to dst, depth first. The
+    // outcome from a router depends only on its arrival port, plane, network and
+    // suspect flag, so it is kept per destination and reused by later sources. Returns 0 when
+    // every path arrives within the hop bound, else a mask of Walk* flags.
+    function int walk_all(sr_coords_t src, sr_coords_t dst, bit ordered, output sr_walk_t result);
+      sr_coords_t  stack_node[$];
+      sr_route_t   stack_route[$];
+      int          stack_next[$];
+      int          stack_state[$];
+      bit          acc_fail[$];
+      bit          acc_loop[$];
+      bit          acc_dead[$];
+      int          acc_min[$];
+      int          acc_max[$];
+      longint      acc_paths[$];
+      int          flags;
+
+      result = '{default: 0};
+      result.min_hops = -1;
+      if (memo_dst != int'(node_index(dst)) || memo_ordered != ordered) begin
+        foreach (color[i]) color[i] = 0;
+        memo_dst = node_index(dst);
+        memo_ordered = ordered;
+      end
+
+      // Source frame, state -1 because a fresh route is not shared
+      stack_node.push_back(src);
+      stack_route.push_back(route_at(src, '0, 1'b1, dst, '0, NetInc, ordered, 1'b0));
+      stack_next.push_back(0);
+      stack_state.push_back(-1);
+      acc_fail.push_back(0);
+      acc_loop.push_back(0);
+      acc_dead.push_back(0);
+      acc_min.push_back(-1);
+      acc_max.push_back(-1);
+      acc_paths.push_back(0);
+      result.routes++;
+
+      while (stack_node.size() > 0) begin
+        int top;
+        sr_route_t route;
+        top = stack_node.size() - 1;
+        route = stack_route[top];
+
+        // Terminal routes
+        if (stack_next[top] == 0) begin
+          if (route.sink) begin
+            acc_fail[top] = 1;
+            stack_next[top] = 2;
+          end else if (route.cand_valid[0] && route.cand_port[0] == PortLocal) begin
+            if (stack_node[top] == dst && route.cand_valid == 2'b01) begin
+              acc_min[top] = 0;
+              acc_max[top] = 0;
+              acc_paths[top] = 1;
+            end else begin
+              acc_dead[top] = 1;
+            end
+            stack_next[top] = 2;
+          end
+        end
+
+        if (stack_next[top] < 2) begin
+          int which;
+          sr_port_t port;
+          sr_coords_t next;
+          int child;
+          which = stack_next[top];
+          stack_next[top]++;
+          if (!route.cand_valid[which]) continue;
+          port = route.cand_port[which];
+          if (port == PortLocal || !port_alive(stack_node[top], port)) begin
+            acc_dead[top] = 1;
+            continue;
+          end
+          next = neighbor(stack_node[top], port);
+          child = state_id(next, ref_reverse(port), route.plane, route.net, route.suspect);
+          if (color[child] == 1) begin
+            acc_loop[top] = 1;
+          end else if (color[child] == 2) begin
+            acc_fail[top] |= memo_fail[child];
+            acc_loop[top] |= memo_loop[child];
+            acc_dead[top] |= memo_dead[child];
+            if (memo_min[child] >= 0) begin
+              if (acc_min[top] < 0 || memo_min[child] + 1 < acc_min[top])
+                acc_min[top] = memo_min[child] + 1;
+              if (memo_max[child] + 1 > acc_max[top]) acc_max[top] = memo_max[child] + 1;
+              acc_paths[top] += memo_paths[child];
+            end
+          end else begin
+            color[child] = 1;
+            stack_node.push_back(next);
+            stack_route.push_back(route_at(next, ref_reverse(port), 1'b0, dst, route.plane,
+                                           route.net, ordered, route.suspect));
+            stack_next.push_back(0);
+            stack_state.push_back(child);
+            acc_fail.push_back(0);
+            acc_loop.push_back(0);
+            acc_dead.push_back(0);
+            acc_min.push_back(-1);
+            acc_max.push_back(-1);
+            acc_paths.push_back(0);
+            result.routes++;
+          end
+          continue;
+        end
+
+        // Frame done, fold into the parent
+        begin
+          int state;
+          state = stack_state[top];
+          if (state < 0) begin
+            result.failure = acc_fail[top];
+            result.loop = acc_loop[top];
+            result.dead_hop = acc_dead[top];
+            result.min_hops = acc_min[top];
+            result.max_hops = acc_max[top];
+            result.paths = acc_paths[top];
+          end else begin
+            color[state] = 2;
+            memo_fail[state] = acc_fail[top];
+            memo_loop[state] = acc_loop[top];
+            memo_dead[state] = acc_dead[top];
+            memo_min[state] = acc_min[top];
+            memo_max[state] = acc_max[top];
+            memo_paths[state] = acc_paths[top];
+          end
+          void'(stack_node.pop_back());
+          void'(stack_route.pop_back());
+          void'(stack_next.pop_back());
+          void'(stack_state.pop_back());
+          void'(acc_fail.pop_back());
+          void'(acc_loop.pop_back());
+          void'(acc_dead.pop_back());
+          void'(acc_min.pop_back());
+          void'(acc_max.pop_back());
+          void'(acc_paths.pop_back());
+          if (state >= 0) begin
+            int parent;
+            parent = stack_node.size() - 1;
+            acc_fail[parent] |= memo_fail[state];
+            acc_loop[parent] |= memo_loop[state];
+            acc_dead[parent] |= memo_dead[state];
+            if (memo_min[state] >= 0) begin
+              if (acc_min[parent] < 0 || memo_min[state] + 1 < acc_min[parent])
+                acc_min[parent] = memo_min[state] + 1;
+              if (memo_max[state] + 1 > acc_max[parent]) acc_max[parent] = memo_max[state] + 1;
+              acc_paths[parent] += memo_paths[state];
+            end
+          end
+        end
+      end
+
+      result.over_bound = result.max_hops > int'(hop_bound);
+      flags = 0;
+      if (result.failure) flags |= WalkFailure;
+      if (result.loop) flags |= WalkLoop;
+      if (result.over_bound) flags |= WalkOverBound;
+      if (result.dead_hop) flags |= WalkDeadHop;
+      return flags;
+    endfunction
+
+  endclass
+
+endpackage
