@@ -1,0 +1,499 @@
+// Shared flit buffer, VC queues, head decode and stage 4 read of one input port.
+module sr_input_buffer
+  import sr_pkg::*;
+#(
+    parameter  sr_cfg_t     Cfg         = SrCfg3d,
+    parameter  sr_port_t    PortIndex   = PortLocal,
+    localparam int unsigned NumNetPorts = 2 * Cfg.NumDims,
+    localparam int unsigned NumPorts    = NumNetPorts + 1,
+    localparam int unsigned CountWidth  = $clog2(Cfg.BufDepth + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input sr_coords_t                    node_i,
+    input sr_coords_t                    extent_i,
+    input sr_sb_word_t [NumNetPorts-1:0] neighbor_word_i,
+    input logic        [   NumPorts-1:0] port_up_i,
+    input sr_epoch_t                     epoch_i,
+
+    // Stage 1, registered here
+    input  sr_flit_t              flit_i,
+    output logic     [NumVcs-1:0] stage_valid_o,
+
+    // Occupancy and slot release
+    output logic [ NumVcs-1:0][CountWidth-1:0] held_o,
+    output logic                               release_o,
+    output logic [VcWidth-1:0]                 release_vc_o,
+
+    output sr_va_req_t   [NumVcs-1:0] va_req_o,
+    input  sr_va_grant_t [NumVcs-1:0] va_grant_i,
+    output sr_sa_req_t   [NumVcs-1:0] sa_req_o,
+    input  sr_st_grant_t              st_grant_i,
+    output sr_flit_t                  st_flit_o
+);
+
+  localparam int unsigned Depth = Cfg.BufDepth;
+  localparam int unsigned SlotWidth = $clog2(Depth);
+  localparam int unsigned MaxHeld = Depth - (NumVcs - 1) * Cfg.ReservedPerVc;
+  localparam int unsigned WordIndexWidth = $clog2(NumNetPorts);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  typedef struct packed {
+    logic head;
+    logic tail;
+    logic poison;
+  } ctrl_t;
+
+  // Header fields the next-hop routes need
+  typedef struct packed {
+    sr_coords_t     dst;
+    logic           ordered;
+    logic           suspect;
+    logic [1:0]     plane;
+    sr_net_e        net;
+    sr_port_t [1:0] cand_port;
+  } rc_input_t;
+
+  // Neighbor of a node across a network port
+  function automatic sr_coords_t step(sr_coords_t node, sr_port_t port);
+    sr_coords_t next;
+    sr_port_t   offset;
+    next   = node;
+    offset = port - 1'b1;
+    for (int unsigned d = 0; d < MaxDims; d++) begin
+      if (port != PortLocal && offset[PortWidth-1:1] == (PortWidth - 1)'(d)) begin
+        next[d] = offset[0] ? node[d] - 1'b1 : node[d] + 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // STAGE 1 REGISTER
+
+  sr_flit_t stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_q <= '0;
+    else stage_q <= flit_i;
+  end
+
+  logic [NumVcs-1:0] incoming;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      incoming[v] = stage_q.valid && (stage_q.vc == VcWidth'(v));
+    end
+  end
+
+  assign stage_valid_o = incoming;
+
+  // QUEUE STATE
+
+  logic  [ Depth-1:0]                 free_q;
+  ctrl_t [ Depth-1:0]                 ctrl_q;
+  slot_t [ Depth-1:0]                 next_q;
+  slot_t [NumVcs-1:0]                 front_q;  // oldest flit not yet read
+  slot_t [NumVcs-1:0]                 last_q;  // newest flit
+  logic  [NumVcs-1:0][CountWidth-1:0] unread_q;
+  logic  [NumVcs-1:0][CountWidth-1:0] held_q;  // slots in use, read or not
+
+  ctrl_t [NumVcs-1:0]                 front_ctrl;
+  slot_t [NumVcs-1:0]                 front_next;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      front_ctrl[v] = ctrl_q[front_q[v]];
+      front_next[v] = next_q[front_q[v]];
+    end
+  end
+
+  // Lowest free slot
+  slot_t write_slot;
+
+  always_comb begin
+    write_slot = '0;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (free_q[i]) write_slot = slot_t'(i);
+    end
+  end
+
+  // HEAD DECODE
+
+  logic       [     NumVcs-1:0] vc_idle;
+  logic       [     NumVcs-1:0] vc_sink;
+  logic       [     NumVcs-1:0] front_ready;
+  logic                         bypass_ready;
+  logic                         use_front;
+  logic                         decode_valid;
+  logic       [    VcWidth-1:0] front_vc;
+  logic       [    VcWidth-1:0] decode_vc;
+  logic       [     NumVcs-1:0] decode;
+  logic       [HeaderWidth-1:0] front_header;
+  sr_header_t                   header;
+  logic                         pref;
+  logic                         favor_front_q;  // bypass won over a waiting front last cycle
+  logic                         toggle_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      front_ready[v] = vc_idle[v] && (unread_q[v] != '0) && front_ctrl[v].head;
+    end
+  end
+
+  assign bypass_ready = stage_q.valid && stage_q.head && vc_idle[stage_q.vc] &&
+      (unread_q[stage_q.vc] == '0);
+
+  always_comb begin
+    front_vc = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (front_ready[v]) front_vc = VcWidth'(v);
+    end
+  end
+
+  // An empty VC decodes its head straight from the input register. A queued head that
+  // lost to such a bypass decodes first in the next cycle, so it cannot be starved.
+  assign use_front    = (|front_ready) && (!bypass_ready || favor_front_q);
+  assign decode_valid = use_front || bypass_ready;
+  assign decode_vc    = use_front ? front_vc : stage_q.vc;
+  assign header       = sr_header_t'(use_front ? front_header : stage_q.data[HeaderWidth-1:0]);
+  assign pref         = header.route.equal && (&header.route.cand_valid) && toggle_q;
+
+  // The rest of the header crosses the router in the data RAM
+  logic unused_header;
+  assign unused_header = ^{header.tag, header.epoch, header.msg_class, header.src};
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      decode[v] = decode_valid && (decode_vc == VcWidth'(v));
+    end
+  end
+
+  // NEXT-HOP ROUTES
+
+  logic                    rc_valid_q;
+  logic      [VcWidth-1:0] rc_vc_q;
+  rc_input_t               rc_input_q;
+  sr_route_t [        1:0] next_route;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rc_valid_q    <= 1'b0;
+      rc_vc_q       <= '0;
+      rc_input_q    <= '0;
+      favor_front_q <= 1'b0;
+      toggle_q      <= 1'b0;
+    end else begin
+      rc_valid_q    <= decode_valid;
+      favor_front_q <= bypass_ready && !use_front && (|front_ready);
+      if (decode_valid) begin
+        rc_vc_q <= decode_vc;
+        rc_input_q <= '{
+            dst: header.dst,
+            ordered: header.ordered,
+            suspect: header.route.suspect,
+            plane: header.route.plane,
+            net: header.route.net,
+            cand_port: header.route.cand_port
+        };
+        if (header.route.equal) toggle_q <= !toggle_q;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_next_route
+    sr_port_t                         port;
+    logic        [WordIndexWidth-1:0] word_index;
+    sr_sb_word_t                      word;
+    sr_port_t                         arrive;
+    logic                             unused_word;
+
+    assign port = rc_input_q.cand_port[c];
+    assign word_index = (port == PortLocal || int'(port) > NumNetPorts) ? '0 :
+        WordIndexWidth'(port - 1'b1);
+    assign word = neighbor_word_i[word_index];
+    assign arrive = (port == PortLocal) ? PortLocal : opposite_port(port);
+    assign unused_word = ^{word.epoch, word.label, word.stability, word.removal, word.reserved};
+
+    sr_route_compute #(
+        .Cfg(Cfg)
+    ) u_route_compute (
+        .node_i       (step(node_i, port)),
+        .extent_i     (extent_i),
+        .arrive_port_i(arrive),
+        .fresh_i      (1'b0),
+        .dst_i        (rc_input_q.dst),
+        .plane_i      (rc_input_q.plane),
+        .net_i        (rc_input_q.net),
+        .ordered_i    (rc_input_q.ordered),
+        .suspect_i    (rc_input_q.suspect),
+        .usable_i     (word.usable),
+        .alive_i      (word.alive),
+        .route_o      (next_route[c])
+    );
+  end
+
+  // VC CONTROL
+
+  logic      [NumVcs-1:0]               read;
+  logic      [NumVcs-1:0]               drop;
+  logic      [NumVcs-1:0][ VcWidth-1:0] out_vc;
+  sr_route_t [NumVcs-1:0]               out_route;
+  logic      [NumVcs-1:0][AgeWidth-1:0] out_age;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    sr_input_vc #(
+        .Cfg(Cfg),
+        .Vc (VcWidth'(v))
+    ) u_vc (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .decode_i          (decode[v]),
+        .route_i           (header.route),
+        .age_i             (header.age),
+        .pref_i            (pref),
+        .idle_o            (vc_idle[v]),
+        .sink_o            (vc_sink[v]),
+        .next_route_valid_i(rc_valid_q && (rc_vc_q == VcWidth'(v))),
+        .next_route_i      (next_route),
+        .unread_i          (unread_q[v]),
+        .incoming_i        (incoming[v]),
+        .front_tail_i      (front_ctrl[v].tail),
+        .va_req_o          (va_req_o[v]),
+        .va_grant_i        (va_grant_i[v]),
+        .sa_req_o          (sa_req_o[v]),
+        .read_i            (read[v]),
+        .drop_i            (drop[v]),
+        .out_vc_o          (out_vc[v]),
+        .out_route_o       (out_route[v]),
+        .age_o             (out_age[v])
+    );
+  end
+
+  // STAGE 4 READ AND HEADER REWRITE
+
+  logic       [      VcWidth-1:0] read_vc;
+  slot_t                          read_slot;
+  ctrl_t                          read_ctrl;
+  logic       [FlitDataWidth-1:0] read_data;
+  sr_header_t                     read_header;
+
+  assign read_vc   = st_grant_i.vc;
+  assign read_slot = front_q[read_vc];
+  assign read_ctrl = ctrl_q[read_slot];
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      read[v] = st_grant_i.valid && (read_vc == VcWidth'(v));
+    end
+  end
+
+  // An ejected head keeps the route of this router
+  always_comb begin
+    read_header       = sr_header_t'(read_data[HeaderWidth-1:0]);
+    read_header.route = out_route[read_vc];
+    read_header.epoch = epoch_i;
+    read_header.age   = out_age[read_vc];
+
+    st_flit_o.valid   = st_grant_i.valid;
+    st_flit_o.vc      = out_vc[read_vc];
+    st_flit_o.head    = read_ctrl.head;
+    st_flit_o.tail    = read_ctrl.tail;
+    st_flit_o.poison  = read_ctrl.poison;
+    st_flit_o.data    = read_data;
+    if (read_ctrl.head && st_grant_i.port != PortLocal) begin
+      st_flit_o.data[HeaderWidth-1:0] = read_header;
+    end
+  end
+
+  sr_ram_1r1w #(
+      .Depth(Depth),
+      .Width(FlitDataWidth)
+  ) u_data_ram (
+      .clk_i       (clk_i),
+      .write_i     (stage_q.valid),
+      .write_addr_i(write_slot),
+      .write_data_i(stage_q.data),
+      .read_addr_i (read_slot),
+      .read_data_o (read_data)
+  );
+
+  sr_ram_1r1w #(
+      .Depth(Depth),
+      .Width(HeaderWidth)
+  ) u_header_ram (
+      .clk_i       (clk_i),
+      .write_i     (stage_q.valid),
+      .write_addr_i(write_slot),
+      .write_data_i(stage_q.data[HeaderWidth-1:0]),
+      .read_addr_i (front_q[front_vc]),
+      .read_data_o (front_header)
+  );
+
+  // CONFIRMATION
+
+  logic                confirm_q;
+  logic  [VcWidth-1:0] confirm_vc_q;
+  slot_t               confirm_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      confirm_q      <= 1'b0;
+      confirm_vc_q   <= '0;
+      confirm_slot_q <= '0;
+    end else begin
+      confirm_q      <= st_grant_i.valid;
+      confirm_vc_q   <= read_vc;
+      confirm_slot_q <= read_slot;
+    end
+  end
+
+  // A flit read last cycle is on the output pins now, and its slot is released here.
+  // This happens even when its port went down, because this build does not yet
+  // rewind an unsent head.
+  logic unused_port_up;
+  assign unused_port_up = ^port_up_i;
+
+  // SINKING
+
+  logic [ NumVcs-1:0] drop_ready;
+  logic               drop_valid;
+  logic [VcWidth-1:0] drop_vc;
+
+  always_comb begin
+    drop_vc = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      drop_ready[v] = vc_sink[v] && (unread_q[v] != '0);
+      if (drop_ready[v]) drop_vc = VcWidth'(v);
+    end
+  end
+
+  // A dropped flit takes the credit slot only when no sent flit needs it
+  assign drop_valid = (|drop_ready) && !confirm_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      drop[v] = drop_valid && (drop_vc == VcWidth'(v));
+    end
+  end
+
+  // SLOT RELEASE
+
+  logic release_valid;
+  logic [VcWidth-1:0] release_vc;
+  slot_t release_slot;
+
+  assign release_valid = confirm_q || drop_valid;
+  assign release_vc    = confirm_q ? confirm_vc_q : drop_vc;
+  assign release_slot  = confirm_q ? confirm_slot_q : front_q[drop_vc];
+
+  assign release_o     = release_valid;
+  assign release_vc_o  = release_vc;
+  assign held_o        = held_q;
+
+  // QUEUE UPDATE
+
+  logic [NumVcs-1:0] advance;
+  logic [NumVcs-1:0] released;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      advance[v]  = read[v] || drop[v];
+      released[v] = release_valid && (release_vc == VcWidth'(v));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q   <= '1;
+      ctrl_q   <= '0;
+      next_q   <= '0;
+      front_q  <= '0;
+      last_q   <= '0;
+      unread_q <= '0;
+      held_q   <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        unread_q[v] <= unread_q[v] + CountWidth'(incoming[v]) - CountWidth'(advance[v]);
+        held_q[v]   <= held_q[v] + CountWidth'(incoming[v]) - CountWidth'(released[v]);
+        if (advance[v]) front_q[v] <= front_next[v];
+      end
+
+      if (release_valid) free_q[release_slot] <= 1'b1;
+
+      if (stage_q.valid) begin
+        free_q[write_slot] <= 1'b0;
+        ctrl_q[write_slot] <= '{head: stage_q.head, tail: stage_q.tail, poison: stage_q.poison};
+        last_q[stage_q.vc] <= write_slot;
+
+        // The last slot of an empty VC may already belong to another VC
+        if (held_q[stage_q.vc] != '0) next_q[last_q[stage_q.vc]] <= write_slot;
+
+        // The new flit is the front when nothing else is left to read
+        if (unread_q[stage_q.vc] == CountWidth'(advance[stage_q.vc])) begin
+          front_q[stage_q.vc] <= write_slot;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  initial
+    assert (Depth == 2 ** SlotWidth)
+    else $error("sr_input_buffer needs a power-of-two depth");
+
+  WriteFindsFreeSlot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_q.valid |-> |free_q);
+
+  ReleaseUsedSlot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> !free_q[release_slot]);
+
+  OneDecodePerCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(decode));
+
+  ReadOrDrop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (read & drop) == '0);
+
+  // After a tail the next flit of an idle VC must be a head
+  IdleFrontIsHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (vc_idle[front_vc] && unread_q[front_vc] != '0) |-> front_ctrl[front_vc].head);
+
+  BypassIsHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stage_q.valid && vc_idle[stage_q.vc] && unread_q[stage_q.vc] == '0) |-> stage_q.head);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
+    HeldInRange :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(held_q[v]) <= MaxHeld);
+
+    UnreadWithinHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unread_q[v] <= held_q[v]);
+
+    AdvanceHasFlit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) advance[v] |-> unread_q[v] != '0);
+
+    ReleaseHasFlit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) released[v] |-> held_q[v] != '0);
+
+    for (genvar c = 0; c < 2; c++) begin : g_cand_check
+      // A route never sends a packet back on the port it came from
+      NoReversal :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          decode[v] && header.route.cand_valid[c] && !header.route.sink && PortIndex != PortLocal
+          |-> header.route.cand_port[c] != PortIndex);
+
+      CandidateInBuild :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          decode[v] && header.route.cand_valid[c] && !header.route.sink
+          |-> int'(header.route.cand_port[c]) < NumPorts);
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
