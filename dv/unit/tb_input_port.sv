@@ -1,0 +1,958 @@
+module tb_input_port
+  import sr_pkg::*;
+  import sr_ref_pkg::*;
+  import sr_unit_pkg::*;
+#(
+    parameter int unsigned NumDims   = 3,
+    parameter int unsigned PortIndex = 1
+);
+
+  localparam sr_cfg_t Cfg = (NumDims == 4) ? SrCfg4d : SrCfg3d;
+  localparam int unsigned NumNetPorts = 2 * NumDims;
+  localparam int unsigned NumPorts = NumNetPorts + 1;
+  localparam sr_port_t InPort = sr_port_t'(PortIndex);
+  localparam int unsigned Reserved = Cfg.ReservedPerVc;
+  localparam int unsigned PoolSlots = Cfg.BufDepth - NumVcs * Cfg.ReservedPerVc;
+  localparam int unsigned PoolBit = NumVcs;
+
+  // Init bits must follow a change at the pins within this many cycles
+  localparam int InitLag = 4;
+
+  // DUT SIGNALS
+
+  logic                                  clk_i = 1'b0;
+  logic                                  rst_ni = 1'b0;
+  sr_coords_t                            node;
+  sr_coords_t                            extent;
+  logic                                  link_up;
+  sr_flit_t                              flit_in;
+  sr_credit_t                            credit_out;
+  sr_sb_word_t        [NumNetPorts-1:0]  neighbor_word;
+  logic               [   NumPorts-1:0]  port_up;
+  sr_epoch_t                             epoch;
+  sr_va_req_t         [     NumVcs-1:0]  va_req;
+  sr_va_grant_t       [     NumVcs-1:0]  va_grant;
+  sr_sa_req_t         [     NumVcs-1:0]  sa_req;
+  sr_st_grant_t                          st_grant;
+  sr_flit_t                              st_flit;
+
+  always #5 clk_i = ~clk_i;
+
+  sr_input_port #(
+      .Cfg      (Cfg),
+      .PortIndex(InPort),
+      .flit_t   (sr_flit_t),
+      .credit_t (sr_credit_t)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .node_i         (node),
+      .extent_i       (extent),
+      .link_up_i      (link_up),
+      .flit_i         (flit_in),
+      .credit_o       (credit_out),
+      .neighbor_word_i(neighbor_word),
+      .port_up_i      (port_up),
+      .epoch_i        (epoch),
+      .va_req_o       (va_req),
+      .va_grant_i     (va_grant),
+      .sa_req_o       (sa_req),
+      .st_grant_i     (st_grant),
+      .st_flit_o      (st_flit)
+  );
+
+  // PACKETS
+
+  class Packet;
+    int unsigned        id;
+    logic [VcWidth-1:0] in_vc;
+    sr_header_t         header;
+    sr_flit_t           flits[$];
+    bit                 sink;
+    int unsigned        sent;
+    int unsigned        granted;
+    int unsigned        read;
+    longint             head_arrive = -1;
+    longint             last_arrive = -1;
+    longint             expect_va = -1;   // first VC request cycle of a bypass head
+    longint             front_since = -1; // reached the front of its VC, -1 when unknown
+    int unsigned        seq_base;         // index of the head in its VC's flit sequence
+    bit                 va_done;
+    longint             va_visible = -1;  // cycle the VC grant reaches the port
+    bit                 cand;
+    sr_port_t           out_port;
+    logic [VcWidth-1:0] out_vc;
+  endclass
+
+  // SCENARIO KNOBS
+
+  string       scenario;
+  int unsigned seed;
+  int unsigned packets_total;
+  int unsigned send_pct;
+  int unsigned credit_delay;
+  int unsigned max_length;
+  int unsigned sink_pct;
+  int unsigned hold_pct;
+  int unsigned stall_permille;
+  int unsigned va_pct;
+  int unsigned sa_pct;
+  int unsigned resets_left;
+  int unsigned flaps_left;
+  int unsigned link_wait;
+  int unsigned stall_vc;
+
+  // SENDER STATE
+
+  Packet       vc_q     [NumVcs][$];
+  int unsigned generated;
+  int          out_count[NumVcs];
+  bit          init_taken[NumVcs];
+  bit          pool_taken;
+  sr_credit_t  credit_line[$];
+
+  // RECEIVER VIEW FROM THE PINS
+
+  bit          seq_sink    [NumVcs][$];
+  longint      seq_arrive  [NumVcs][$];
+  longint      seq_read    [NumVcs][$];
+  int unsigned credits     [NumVcs];
+  int          pin_count   [NumVcs];
+  longint      first_arrive[NumVcs];
+  longint      pool_maybe_at;
+  longint      pool_sure_at;
+  bit          over_two_hist[$];
+  longint      up_since;
+  bit          link_hist[$];
+  longint      last_read   [NumVcs];
+  longint      last_progress;
+  int unsigned flits_read;
+  int unsigned flits_sunk;
+  int unsigned bypass_heads;
+  int          peak_fill;
+
+  // ALLOCATOR MODEL STATE
+
+  bit           ext_hold [NumPorts][NumVcs];
+  int           own_hold [NumPorts][NumVcs];
+  longint       va_stall_until[NumVcs];
+  longint       sa_stall_until[NumVcs];
+  sr_va_grant_t va_grant_next[NumVcs];
+  sr_st_grant_t st_grant_next;
+  Packet        st_packet_next;
+  int unsigned  st_index_next;
+  Packet        st_packet;
+  int unsigned  st_index;
+  bit           va_won_now[NumVcs];
+  sr_port_t     va_won_port[NumVcs];
+  Packet        va_won_packet[NumVcs];
+
+  // Own word used only to build the routes that arrive here
+  logic [MaxSubnets-1:0][3:0] own_usable;
+  logic [MaxNetPorts-1:0]     own_alive;
+
+  // HELPERS
+
+  function automatic string vc_text(int v);
+    return $sformatf("port %0d vc %0d", PortIndex, v);
+  endfunction
+
+  function automatic int pool_used();
+    int used;
+    used = 0;
+    for (int v = 0; v < NumVcs; v++) if (out_count[v] > int'(Reserved)) used += out_count[v] - int'(Reserved);
+    return used;
+  endfunction
+
+  function automatic bit can_send(int v);
+    if (!init_taken[v]) return 0;
+    if (out_count[v] < int'(Reserved)) return 1;
+    return pool_taken && pool_used() < int'(PoolSlots);
+  endfunction
+
+  function automatic logic [VcWidth-1:0] cand_out_vc(Packet pkt, int i);
+    sr_port_t port;
+    port = pkt.header.route.cand_port[i];
+    if (port == PortLocal) return {pkt.header.msg_class, 1'b0};
+    return {pkt.header.msg_class, ref_vc(NumDims, pkt.header.route.plane, pkt.header.route.net, port)};
+  endfunction
+
+  function automatic sr_route_t next_route(Packet pkt, sr_port_t port);
+    sr_header_t h;
+    h = pkt.header;
+    return ref_route(NumDims, ref_step(node, port), extent, ref_reverse(port), 1'b0, h.dst,
+                     h.route.plane, h.route.net, h.ordered, h.route.suspect, neighbor_word[port-1].usable,
+                     neighbor_word[port-1].alive);
+  endfunction
+
+  function automatic bit held(sr_port_t port, logic [VcWidth-1:0] vc);
+    return ext_hold[port][vc] || own_hold[port][vc] >= 0;
+  endfunction
+
+  function automatic sr_coords_t random_coords();
+    sr_coords_t c;
+    c = '0;
+    for (int d = 0; d < int'(NumDims); d++) c[d] = sr_coord_t'(urange(0, extent[d]));
+    return c;
+  endfunction
+
+  // First packet of a VC that still has to win a VC. Sink packets ahead of it
+  // count as sunk and are dropped from the queue when drop is set.
+  function automatic Packet waiting_head(int v, bit drop, output string why);
+    why = "";
+    foreach (vc_q[v][i]) begin
+      Packet pkt = vc_q[v][i];
+      if (pkt.sink) begin
+        if (pkt.sent != pkt.flits.size()) begin
+          why = $sformatf("sink packet %0d ahead is not complete", pkt.id);
+          return null;
+        end
+        continue;
+      end
+      if (pkt.va_done) begin
+        why = $sformatf("packet %0d ahead still holds the VC front (%0d of %0d flits read)",
+                        pkt.id, pkt.read, pkt.flits.size());
+        return null;
+      end
+      if (drop) while (vc_q[v][0] != pkt) void'(vc_q[v].pop_front());
+      return pkt;
+    end
+    why = "no packet waiting";
+    return null;
+  endfunction
+
+  // Packet whose VC grant has reached the port and that has flits to request
+  function automatic Packet active_packet(int v);
+    foreach (vc_q[v][i]) begin
+      Packet pkt = vc_q[v][i];
+      if (pkt.sink) continue;
+      if (pkt.va_done && pkt.va_visible <= cycle && pkt.granted < pkt.flits.size()) return pkt;
+      return null;
+    end
+    return null;
+  endfunction
+
+  // PACKET GENERATION
+
+  function automatic Packet new_packet(int want_vc);
+    Packet       pkt;
+    int unsigned dim;
+    bit          moving_minus;
+    int unsigned planes[$];
+    logic [1:0]  plane;
+    sr_net_e     net;
+    sr_header_t  h;
+    int unsigned length;
+    sr_coords_t  upstream;
+
+    pkt = new();
+    dim = ref_port_dim(InPort);
+    moving_minus = !ref_port_minus(InPort);
+    upstream = ref_step(node, InPort);
+    for (int p = 0; p <= int'(ref_last_plane(NumDims)); p++)
+      if (ref_ld(NumDims, p) == dim || ref_hd(NumDims, p) == dim) planes.push_back(p);
+
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      plane = 2'(planes[urange(0, planes.size() - 1)]);
+      if (ref_hd(NumDims, plane) == dim) net = moving_minus ? NetDec : NetInc;
+      else net = sr_net_e'(urange(0, 1));
+      h = '0;
+      h.msg_class = sr_class_e'(urange(0, 1));
+      pkt.in_vc = {h.msg_class, ref_vc(NumDims, plane, net, ref_reverse(InPort))};
+      if (want_vc < 0 || int'(pkt.in_vc) == want_vc) break;
+    end
+
+    case (urange(0, 9))
+      0, 1: h.dst = node;
+      2, 3: begin
+        sr_port_t q = sr_port_t'(urange(1, NumNetPorts));
+        h.dst = ref_port_exists(NumDims, node, extent, q) ? ref_step(node, q) : random_coords();
+      end
+      default: h.dst = random_coords();
+    endcase
+    if (h.dst == upstream) h.dst = node;
+    h.src = random_coords();
+    h.ordered = chance(20);
+    h.epoch = sr_epoch_t'($urandom);
+    h.age = chance(20) ? AgeMax : 4'(urange(0, 6));
+    h.tag = 16'($urandom);
+    h.route = ref_route(NumDims, node, extent, InPort, 1'b0, h.dst, plane, net, h.ordered, chance(10),
+                        own_usable, own_alive);
+    if (chance(sink_pct)) begin
+      h.route.cand_valid = '0;
+      h.route.cand_port = '0;
+      h.route.equal = 1'b0;
+      h.route.sink = 1'b1;
+    end
+    pkt.header = h;
+    pkt.sink = h.route.sink;
+    pkt.id = generated++;
+
+    length = urange(1, max_length);
+    if (scenario == "queued" && chance(20)) length = urange(4, 10);
+    for (int i = 0; i < int'(length); i++) begin
+      sr_flit_t f;
+      f.valid = 1'b1;
+      f.vc = pkt.in_vc;
+      f.head = (i == 0);
+      f.tail = (i == int'(length) - 1);
+      f.poison = f.tail && chance(5);
+      f.data = {$urandom, $urandom, $urandom, $urandom};
+      f.data[23:0] = {pkt.id[15:0], 8'(i)};
+      if (i == 0) f.data[HeaderWidth-1:0] = h;
+      pkt.flits.push_back(f);
+    end
+    return pkt;
+  endfunction
+
+  function automatic int unsigned unsent_packets();
+    int unsigned count;
+    count = 0;
+    for (int v = 0; v < NumVcs; v++)
+      foreach (vc_q[v][i]) if (vc_q[v][i].sent < vc_q[v][i].flits.size()) count++;
+    return count;
+  endfunction
+
+  function automatic Packet next_to_send(int v);
+    foreach (vc_q[v][i]) if (vc_q[v][i].sent < vc_q[v][i].flits.size()) return vc_q[v][i];
+    return null;
+  endfunction
+
+  // ENVIRONMENT
+
+  function automatic void randomize_environment();
+    for (int d = 0; d < MaxDims; d++) extent[d] = (d < int'(NumDims)) ? sr_coord_t'(urange(1, 3)) : '0;
+    node = random_coords();
+    if (ref_port_minus(InPort)) begin
+      if (node[ref_port_dim(InPort)] == 0) node[ref_port_dim(InPort)] = 1;
+    end else if (node[ref_port_dim(InPort)] == extent[ref_port_dim(InPort)]) begin
+      node[ref_port_dim(InPort)] = extent[ref_port_dim(InPort)] - 1'b1;
+    end
+    epoch = sr_epoch_t'($urandom);
+    port_up[0] = 1'b1;
+    for (int q = 1; q <= int'(NumNetPorts); q++) begin
+      bit exists;
+      exists = ref_port_exists(NumDims, node, extent, sr_port_t'(q));
+      port_up[q] = exists;
+      neighbor_word[q-1] = '0;
+      if (exists) begin
+        neighbor_word[q-1].epoch = sr_epoch_t'($urandom);
+        for (int s = 0; s < int'(2 * (NumDims - 1)); s++)
+          for (int b = 0; b < 4; b++) neighbor_word[q-1].usable[s][b] = chance(85);
+        for (int n = 0; n < int'(NumNetPorts); n++) neighbor_word[q-1].alive[n] = chance(90);
+      end
+    end
+    own_usable = '0;
+    own_alive = '0;
+    for (int s = 0; s < int'(2 * (NumDims - 1)); s++)
+      for (int b = 0; b < 4; b++) own_usable[s][b] = chance(85);
+    for (int n = 0; n < int'(NumNetPorts); n++) own_alive[n] = chance(90);
+    own_alive[PortIndex-1] = 1'b1;
+  endfunction
+
+  function automatic void setup_scenario();
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    packets_total = 400;
+    send_pct = urange(30, 100);
+    credit_delay = urange(0, Cfg.LinkLatency);
+    max_length = urange(1, 12);
+    sink_pct = 5;
+    hold_pct = 3;
+    stall_permille = 10;
+    va_pct = urange(30, 100);
+    sa_pct = urange(30, 100);
+    resets_left = 0;
+    flaps_left = 0;
+    link_wait = 0;
+    case (scenario)
+      "random": ;
+      "full": begin
+        packets_total = 200;
+        send_pct = 100;
+        credit_delay = 0;
+        max_length = 24;
+        sa_pct = urange(10, 30);
+        stall_permille = 40;
+      end
+      "queued": begin
+        max_length = 2;
+        stall_permille = 0;
+        hold_pct = 0;
+      end
+      "sink": sink_pct = 35;
+      "reset": resets_left = 3;
+      "link": begin
+        link_wait = urange(5, 40);
+        flaps_left = 2;
+      end
+      "timing": begin
+        send_pct = 8;
+        max_length = 3;
+        va_pct = 100;
+        sa_pct = 100;
+        hold_pct = 0;
+        stall_permille = 0;
+      end
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    $display("%s: scenario %s send %0d%% credit delay %0d max length %0d VA %0d%% SA %0d%%",
+             test_name, scenario, send_pct, credit_delay, max_length, va_pct, sa_pct);
+  endfunction
+
+  // Forget everything the DUT held, as after a reset or a link coming up
+  function automatic void clear_link_state(bit drop_packets);
+    for (int v = 0; v < NumVcs; v++) begin
+      if (drop_packets) begin
+        vc_q[v].delete();
+        seq_sink[v].delete();
+        seq_arrive[v].delete();
+        seq_read[v].delete();
+        credits[v] = 0;
+        pin_count[v] = 0;
+        last_read[v] = -1;
+      end
+      out_count[v] = 0;
+      init_taken[v] = 0;
+      first_arrive[v] = -1;
+      va_grant_next[v] = '0;
+      va_stall_until[v] = 0;
+      sa_stall_until[v] = 0;
+    end
+    pool_taken = 0;
+    pool_maybe_at = -1;
+    pool_sure_at = -1;
+    credit_line.delete();
+    st_grant_next = '0;
+    st_packet_next = null;
+    for (int p = 0; p < NumPorts; p++)
+      for (int v = 0; v < NumVcs; v++) begin
+        own_hold[p][v] = -1;
+        ext_hold[p][v] = 0;
+      end
+  endfunction
+
+  // DRIVE ONE CYCLE
+
+  task automatic drive_inputs();
+    va_grant = '0;
+    for (int v = 0; v < NumVcs; v++) va_grant[v] = va_grant_next[v];
+    st_grant = st_grant_next;
+    st_packet = st_packet_next;
+    st_index = st_index_next;
+    for (int v = 0; v < NumVcs; v++) va_grant_next[v] = '0;
+    st_grant_next = '0;
+    st_packet_next = null;
+
+    flit_in = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    flit_in.valid = 1'b0;
+    if (rst_ni && link_up) send_flit();
+  endtask
+
+  task automatic send_flit();
+    int    choices[$];
+    int    v;
+    Packet pkt;
+    int    pre;
+
+    if (generated < packets_total && unsent_packets() < 4) begin
+      int want;
+      want = -1;
+      if (scenario == "queued" && chance(70)) want = int'(stall_vc);
+      pkt = new_packet(want);
+      vc_q[pkt.in_vc].push_back(pkt);
+    end
+    if (!chance(send_pct)) return;
+    for (int c = 0; c < NumVcs; c++) if (next_to_send(c) != null && can_send(c)) choices.push_back(c);
+    if (choices.size() == 0) return;
+    v = choices[urange(0, choices.size() - 1)];
+    if (scenario == "queued") foreach (choices[i]) if (choices[i] == int'(stall_vc) && chance(70)) v = choices[i];
+
+    pkt = next_to_send(v);
+    flit_in = pkt.flits[pkt.sent];
+    if (pkt.sent == 0) begin
+      pkt.head_arrive = cycle;
+      pkt.seq_base = seq_sink[v].size();
+      if (vc_q[v][0] == pkt || pkt.front_since == -2) pkt.front_since = cycle;
+      if (!pkt.sink && vc_q[v][0] == pkt && last_read[v] < cycle) begin
+        pkt.expect_va = cycle + 2;
+        bypass_heads++;
+      end
+    end
+    pkt.sent++;
+    pkt.last_arrive = cycle;
+    out_count[v]++;
+    seq_sink[v].push_back(pkt.sink);
+    seq_arrive[v].push_back(cycle);
+    seq_read[v].push_back(-1);
+
+    pre = pin_count[v];
+    if (pre >= int'(Reserved) && pool_maybe_at < 0) pool_maybe_at = cycle;
+    if (pre >= int'(Reserved) + 2 && pool_sure_at < 0) pool_sure_at = cycle;
+    pin_count[v]++;
+    if (first_arrive[v] < 0) first_arrive[v] = cycle;
+    check(pin_count[v] <= int'(Reserved + PoolSlots), $sformatf("%s: sender overran its VC", vc_text(v)));
+    begin
+      int fill = 0;
+      for (int u = 0; u < NumVcs; u++) fill += pin_count[u];
+      check(fill <= int'(Cfg.BufDepth), "sender overran the buffer");
+      if (fill > peak_fill) peak_fill = fill;
+    end
+  endtask
+
+  // CREDIT CHECKS
+
+  task automatic check_credits();
+    bit link_was_down;
+    bit over_two;
+    link_was_down = link_hist.size() >= 3 && !link_hist[link_hist.size() - 2] && !link_hist[link_hist.size() - 3];
+
+    for (int v = 0; v < NumVcs; v++) begin
+      bit must_high;
+      bit must_low;
+      must_high = up_since >= 0 && up_since <= cycle - 2 && (first_arrive[v] < 0 || first_arrive[v] >= cycle);
+      must_low = link_was_down || (first_arrive[v] >= 0 && first_arrive[v] <= cycle - InitLag);
+      if (must_high) check_soft(credit_out.init[v], "VC credit-init missing", $sformatf("%s: credit-init bit missing before the first flit", vc_text(v)));
+      if (must_low) check_soft(!credit_out.init[v], "VC credit-init not stopped", $sformatf("%s: credit-init bit still driven (first flit at %0d, link %b)",
+                                                        vc_text(v), first_arrive[v], !link_was_down));
+    end
+
+    over_two = 0;
+    if (over_two_hist.size() >= 3) for (int i = 1; i <= 3; i++) over_two |= over_two_hist[over_two_hist.size() - i];
+    else over_two = 1;
+    if (up_since >= 0 && up_since <= cycle - 2 && (pool_maybe_at < 0 || pool_maybe_at >= cycle) && !over_two)
+      check_soft(credit_out.init[PoolBit], "pool credit-init missing", "pool credit-init bit missing before any flit used the pool");
+    if (link_was_down || (pool_sure_at >= 0 && pool_sure_at <= cycle - InitLag))
+      check_soft(!credit_out.init[PoolBit], "pool credit-init not stopped", $sformatf("pool credit-init bit still driven (pool flit at %0d)", pool_sure_at));
+
+    if (credit_out.valid) begin
+      int          v;
+      int unsigned index;
+      v = credit_out.vc;
+      index = credits[v];
+      check(index < seq_sink[v].size(), $sformatf("%s: credit %0d with no flit left to free", vc_text(v), index));
+      if (seq_sink[v][index])
+        check(seq_arrive[v][index] <= cycle - 2, $sformatf("%s: credit for sunk flit %0d before it arrived", vc_text(v), index));
+      else
+        check(seq_read[v][index] >= 0 && seq_read[v][index] <= cycle - 2,
+              $sformatf("%s: credit for flit %0d before its confirmation cycle (read at %0d)", vc_text(v), index, seq_read[v][index]));
+      if (seq_sink[v][index]) flits_sunk++;
+      credits[v]++;
+      pin_count[v]--;
+      last_progress = cycle;
+    end
+
+    // Link partner side, after the wire delay
+    credit_line.push_back(link_up ? credit_out : '0);
+    while (credit_line.size() > credit_delay + 1) void'(credit_line.pop_front());
+    if (credit_line.size() == credit_delay + 1) begin
+      sr_credit_t c;
+      c = credit_line[0];
+      if (c.valid) begin
+        check(out_count[c.vc] > 0, $sformatf("%s: credit with nothing outstanding", vc_text(c.vc)));
+        out_count[c.vc]--;
+      end
+      for (int v = 0; v < NumVcs; v++) if (!init_taken[v] && c.init[v]) begin
+        init_taken[v] = 1;
+        out_count[v] = 0;
+      end
+      if (!pool_taken && c.init[PoolBit]) pool_taken = 1;
+    end
+  endtask
+
+  // READ CHECK
+
+  task automatic check_read();
+    Packet       pkt;
+    sr_flit_t    want;
+    sr_header_t  seen_h;
+    sr_header_t  want_h;
+    int          v;
+    longint      waited;
+    int unsigned max_age;
+
+    if (!st_grant.valid) return;
+    v = st_grant.vc;
+    pkt = st_packet;
+    want = pkt.flits[st_index];
+    want.vc = pkt.out_vc;
+    check(st_flit.valid, $sformatf("%s: no flit driven for the switch grant", vc_text(v)));
+    check(st_flit.vc == want.vc && st_flit.head == want.head && st_flit.tail == want.tail && st_flit.poison == want.poison,
+          $sformatf("%s: packet %0d flit %0d control: expected vc %0d h%0d t%0d p%0d, seen vc %0d h%0d t%0d p%0d",
+                    vc_text(v), pkt.id, st_index, want.vc, want.head, want.tail, want.poison,
+                    st_flit.vc, st_flit.head, st_flit.tail, st_flit.poison));
+
+    if (st_index == 0 && pkt.out_port != PortLocal) begin
+      seen_h = st_flit.data[HeaderWidth-1:0];
+      want_h = pkt.header;
+      want_h.route = next_route(pkt, pkt.out_port);
+      want_h.epoch = epoch;
+      want_h.age = seen_h.age;
+      check(st_flit.data[FlitDataWidth-1:HeaderWidth] == want.data[FlitDataWidth-1:HeaderWidth],
+            $sformatf("%s: packet %0d head payload changed", vc_text(v), pkt.id));
+      begin
+        sr_route_t diff;
+        sr_route_t equal_only;
+        string     kind;
+        diff = seen_h.route ^ want_h.route;
+        equal_only = '0;
+        equal_only.equal = 1'b1;
+        kind = (diff == equal_only) ? "next-hop route equal bit" : "next-hop route";
+        check_soft(diff == '0, kind,
+                   $sformatf("%s: packet %0d next-hop route on port %0d: expected %h, seen %h (dst %h plane %0d net %0d ordered %0d)",
+                             vc_text(v), pkt.id, pkt.out_port, want_h.route, seen_h.route, pkt.header.dst,
+                             pkt.header.route.plane, pkt.header.route.net, pkt.header.ordered));
+        want_h.route = seen_h.route;
+      end
+      check(seen_h == want_h, $sformatf("%s: packet %0d header: expected %h, seen %h",
+                                        vc_text(v), pkt.id, want_h, seen_h));
+      waited = cycle - pkt.head_arrive;
+      max_age = (int'(pkt.header.age) + waited > AgeMax) ? AgeMax : int'(pkt.header.age) + int'(waited);
+      check_soft(seen_h.age >= pkt.header.age && seen_h.age <= max_age, "forwarded age out of range",
+            $sformatf("%s: packet %0d age %0d outside %0d..%0d", vc_text(v), pkt.id, seen_h.age, pkt.header.age, max_age));
+      // Time spent behind other packets of the VC may not count as waiting
+      if (pkt.front_since >= 0 && cycle - pkt.front_since >= 40)
+        check_soft(seen_h.age == AgeMax, "forwarded age not saturated", $sformatf("%s: packet %0d waited %0d cycles at the front, age %0d",
+                                              vc_text(v), pkt.id, cycle - pkt.front_since, seen_h.age));
+    end else begin
+      check(st_flit.data == want.data, $sformatf("%s: packet %0d flit %0d data: expected %h, seen %h",
+                                                 vc_text(v), pkt.id, st_index, want.data, st_flit.data));
+    end
+
+    check(st_index == pkt.read, $sformatf("%s: packet %0d read out of order", vc_text(v), pkt.id));
+    seq_read[v][pkt.seq_base + st_index] = cycle;
+    pkt.read++;
+    last_read[v] = cycle;
+    flits_read++;
+    last_progress = cycle;
+    if (pkt.read == pkt.flits.size()) begin
+      while (vc_q[v].size() > 0 && vc_q[v][0] != pkt) begin
+        check(vc_q[v][0].sink && vc_q[v][0].sent == vc_q[v][0].flits.size(),
+              $sformatf("%s: packet %0d finished ahead of packet %0d", vc_text(v), pkt.id, vc_q[v][0].id));
+        void'(vc_q[v].pop_front());
+      end
+      void'(vc_q[v].pop_front());
+      if (vc_q[v].size() > 0 && vc_q[v][0].head_arrive >= 0)
+        vc_q[v][0].front_since = cycle > vc_q[v][0].head_arrive ? cycle : vc_q[v][0].head_arrive;
+      else if (vc_q[v].size() > 0)
+        vc_q[v][0].front_since = -2;
+    end
+  endtask
+
+  // REQUEST CHECKS
+
+  task automatic check_requests();
+    for (int v = 0; v < NumVcs; v++) begin
+      Packet pkt;
+      string why;
+
+      // Stage timing of a head that found its VC empty
+      foreach (vc_q[v][i]) if (vc_q[v][i].expect_va == cycle) begin
+        Packet b = vc_q[v][i];
+        check_soft(va_req[v].valid, "bypass VC request late",
+                   $sformatf("%s: bypass head of packet %0d (on the pins at %0d) raised no VC request at %0d",
+                             vc_text(v), b.id, b.head_arrive, cycle));
+        check_soft(sa_req[v].valid && sa_req[v].spec, "bypass speculative request late",
+                   $sformatf("%s: bypass head of packet %0d raised no speculative switch request at %0d",
+                             vc_text(v), b.id, cycle));
+      end
+
+      if (va_req[v].valid) begin
+        sr_va_req_t r;
+        int unsigned max_age;
+        r = va_req[v];
+        check_soft(!va_grant[v].valid, "VC request in grant cycle", $sformatf("%s: VC request still raised in the cycle its grant arrives", vc_text(v)));
+        pkt = waiting_head(v, 1'b1, why);
+        check(pkt != null, $sformatf("%s: VC request with no head at the front (%s)", vc_text(v), why));
+        check(pkt.head_arrive >= 0 && pkt.head_arrive <= cycle - 2,
+              $sformatf("%s: VC request for packet %0d whose head reached the pins at %0d", vc_text(v), pkt.id, pkt.head_arrive));
+        check(r.cand_valid == pkt.header.route.cand_valid && r.equal == pkt.header.route.equal,
+              $sformatf("%s: packet %0d request valid %b equal %b, route valid %b equal %b", vc_text(v), pkt.id,
+                        r.cand_valid, r.equal, pkt.header.route.cand_valid, pkt.header.route.equal));
+        for (int i = 0; i < 2; i++) if (pkt.header.route.cand_valid[i])
+          check(r.cand_port[i] == pkt.header.route.cand_port[i] && r.cand_vc[i] == cand_out_vc(pkt, i),
+                $sformatf("%s: packet %0d candidate %0d: expected port %0d vc %0d, seen port %0d vc %0d", vc_text(v),
+                          pkt.id, i, pkt.header.route.cand_port[i], cand_out_vc(pkt, i), r.cand_port[i], r.cand_vc[i]));
+        if (!r.equal) check(!r.pref, $sformatf("%s: packet %0d prefers candidate 1 without equal", vc_text(v), pkt.id));
+        else check(pkt.header.route.cand_valid[r.pref], $sformatf("%s: packet %0d prefers a missing candidate", vc_text(v), pkt.id));
+        max_age = (int'(pkt.header.age) + (cycle - pkt.head_arrive) > AgeMax) ? AgeMax
+                : int'(pkt.header.age) + int'(cycle - pkt.head_arrive);
+        check_soft(r.age >= pkt.header.age && r.age <= max_age, "request age out of range",
+              $sformatf("%s: packet %0d request age %0d outside %0d..%0d", vc_text(v), pkt.id, r.age, pkt.header.age, max_age));
+      end
+
+      if (sa_req[v].valid && sa_req[v].spec) begin
+        sr_sa_req_t r;
+        r = sa_req[v];
+        pkt = null;
+        foreach (vc_q[v][i]) if (!vc_q[v][i].sink) begin
+          pkt = vc_q[v][i];
+          break;
+        end
+        check(pkt != null && (!pkt.va_done || pkt.va_visible == cycle) && pkt.head_arrive >= 0 && pkt.head_arrive <= cycle - 2,
+              $sformatf("%s: speculative switch request with no head waiting at the front", vc_text(v)));
+        check((r.port == pkt.header.route.cand_port[0] && pkt.header.route.cand_valid[0] && r.vc == cand_out_vc(pkt, 0)) ||
+              (pkt.header.route.equal && r.port == pkt.header.route.cand_port[1] && pkt.header.route.cand_valid[1] &&
+               r.vc == cand_out_vc(pkt, 1)),
+              $sformatf("%s: packet %0d speculative request for port %0d vc %0d is not its preferred candidate",
+                        vc_text(v), pkt.id, r.port, r.vc));
+        if (va_req[v].valid)
+          check(r.port == va_req[v].cand_port[va_req[v].pref],
+                $sformatf("%s: packet %0d speculative port %0d differs from the preferred candidate", vc_text(v), pkt.id, r.port));
+      end else if (sa_req[v].valid) begin
+        sr_sa_req_t  r;
+        int unsigned arrived;
+        r = sa_req[v];
+        pkt = active_packet(v);
+        check(pkt != null, $sformatf("%s: switch request with no active packet", vc_text(v)));
+        check(r.port == pkt.out_port && r.vc == pkt.out_vc,
+              $sformatf("%s: packet %0d switch request for port %0d vc %0d, granted port %0d vc %0d",
+                        vc_text(v), pkt.id, r.port, r.vc, pkt.out_port, pkt.out_vc));
+        arrived = pkt.sent - ((pkt.last_arrive == cycle) ? 1 : 0);
+        check(arrived > pkt.granted, $sformatf("%s: packet %0d switch request with no flit left (%0d arrived, %0d granted)",
+                                               vc_text(v), pkt.id, arrived, pkt.granted));
+      end
+    end
+  endtask
+
+  // ALLOCATOR MODEL
+
+  task automatic decide_grants();
+    int choices[$];
+
+    for (int v = 0; v < NumVcs; v++) begin
+      Packet pkt;
+      string why;
+      bit    free0;
+      bit    free1;
+      int    pick;
+      va_won_now[v] = 0;
+      if (!va_req[v].valid || va_stall_until[v] > cycle || !chance(va_pct)) continue;
+      pkt = waiting_head(v, 1'b0, why);
+      free0 = pkt.header.route.cand_valid[0] && !held(pkt.header.route.cand_port[0], cand_out_vc(pkt, 0));
+      free1 = pkt.header.route.cand_valid[1] && !held(pkt.header.route.cand_port[1], cand_out_vc(pkt, 1));
+      pick = -1;
+      if (pkt.header.route.equal) begin
+        if (free0 && free1) pick = urange(0, 1);
+        else if (free0) pick = 0;
+        else if (free1) pick = 1;
+      end else if (free0) pick = 0;
+      else if (free1) pick = 1;
+      if (pick < 0) continue;
+      pkt.va_done = 1;
+      pkt.va_visible = cycle + 1;
+      pkt.cand = pick[0];
+      pkt.out_port = pkt.header.route.cand_port[pick];
+      pkt.out_vc = cand_out_vc(pkt, pick);
+      own_hold[pkt.out_port][pkt.out_vc] = v;
+      va_grant_next[v] = '{valid: 1'b1, cand: pick[0]};
+      va_won_now[v] = 1;
+      va_won_port[v] = pkt.out_port;
+      va_won_packet[v] = pkt;
+    end
+
+    for (int v = 0; v < NumVcs; v++) begin
+      if (!sa_req[v].valid || sa_stall_until[v] > cycle) continue;
+      if (sa_req[v].spec && !(va_won_now[v] && va_won_port[v] == sa_req[v].port)) continue;
+      choices.push_back(v);
+    end
+    if (choices.size() > 0 && chance(sa_pct)) begin
+      int    v;
+      Packet pkt;
+      v = choices[urange(0, choices.size() - 1)];
+      if (sa_req[v].spec) begin
+        pkt = va_won_packet[v];
+      end else begin
+        pkt = active_packet(v);
+      end
+      st_grant_next = '{valid: 1'b1, vc: 2'(v), port: pkt.out_port};
+      st_packet_next = pkt;
+      st_index_next = pkt.granted;
+      pkt.granted++;
+      if (pkt.granted == pkt.flits.size()) own_hold[pkt.out_port][pkt.out_vc] = -1;
+    end
+
+    // Other packets holding output VCs, and stalls
+    for (int p = 0; p < NumPorts; p++)
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!ext_hold[p][v] && chance(hold_pct)) ext_hold[p][v] = 1;
+        else if (ext_hold[p][v] && chance(15)) ext_hold[p][v] = 0;
+      end
+    if (stall_permille > 0 && urange(0, 999) < stall_permille) begin
+      int v = urange(0, NumVcs - 1);
+      if (chance(50)) va_stall_until[v] = cycle + urange(10, 60);
+      else sa_stall_until[v] = cycle + urange(10, 60);
+    end
+    if (scenario == "queued" && va_stall_until[stall_vc] <= cycle && sa_stall_until[stall_vc] <= cycle && chance(5)) begin
+      stall_vc = urange(0, NumVcs - 1);
+      if (chance(50)) va_stall_until[stall_vc] = cycle + urange(30, 90);
+      else sa_stall_until[stall_vc] = cycle + urange(30, 90);
+    end
+  endtask
+
+  // RESET AND LINK
+
+  task automatic check_quiet();
+    check(!credit_out.valid && credit_out.init == '0, "credit or credit-init driven during reset");
+  endtask
+
+  task automatic apply_reset(int unsigned length);
+    #1 rst_ni = 1'b0;
+    for (int i = 0; i < int'(length); i++) begin
+      @(negedge clk_i);
+      tick();
+      va_grant = '0;
+      st_grant = '0;
+      flit_in = '0;
+      link_hist.push_back(link_up);
+      #1 check_quiet();
+    end
+    #2 rst_ni = 1'b1;
+    clear_link_state(1'b1);
+    up_since = link_up ? cycle + 1 : -1;
+  endtask
+
+  function automatic bit drained();
+    for (int v = 0; v < NumVcs; v++) begin
+      foreach (vc_q[v][i]) if (!vc_q[v][i].sink || vc_q[v][i].sent != vc_q[v][i].flits.size()) return 0;
+      if (credits[v] != seq_sink[v].size()) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void final_checks();
+    for (int v = 0; v < NumVcs; v++) begin
+      check(credits[v] == seq_sink[v].size(), $sformatf("%s: %0d credits returned for %0d flits", vc_text(v),
+                                                     credits[v], seq_sink[v].size()));
+      check(out_count[v] == 0, $sformatf("%s: link partner still counts %0d flits out", vc_text(v), out_count[v]));
+    end
+  endfunction
+
+  // TRACE
+
+  longint trace_from;
+  longint trace_to;
+
+  task automatic trace_cycle();
+    string line;
+    if (cycle < trace_from || cycle > trace_to) return;
+    line = $sformatf("%0d in %s%0d%s%s", cycle, flit_in.valid ? "v" : "-", flit_in.vc, flit_in.head ? "h" : "",
+                     flit_in.tail ? "t" : "");
+    for (int v = 0; v < NumVcs; v++)
+      line = {line, $sformatf(" | vc%0d va %0d%s sa %0d%s%0d g %0d", v, va_req[v].valid, va_req[v].valid ?
+              $sformatf("(%0d,%0d)", va_req[v].cand_port[0], va_req[v].cand_port[1]) : "", sa_req[v].valid,
+              sa_req[v].spec ? "s" : "n", sa_req[v].port, va_grant[v].valid)};
+    line = {line, $sformatf(" | st %0d vc%0d p%0d | cr %0d vc%0d init %b", st_grant.valid, st_grant.vc, st_grant.port,
+                            credit_out.valid, credit_out.vc, credit_out.init)};
+    $display("%s", line);
+  endtask
+
+  // MAIN
+
+  initial begin : main
+    int unsigned drain_start;
+
+    start_test(80000, seed);
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
+    setup_scenario();
+    randomize_environment();
+    bypass_heads = 0;
+    peak_fill = 0;
+    flits_read = 0;
+    flits_sunk = 0;
+    generated = 0;
+    stall_vc = 0;
+    up_since = -1;
+    link_up = (link_wait == 0);
+    va_grant = '0;
+    st_grant = '0;
+    flit_in = '0;
+    clear_link_state(1'b1);
+
+    @(negedge clk_i);
+    apply_reset(urange(2, 6));
+    last_progress = cycle;
+    drain_start = 0;
+
+    forever begin
+      @(negedge clk_i);
+      tick();
+
+      // Link comes up after the wait
+      if (!link_up && link_wait > 0 && rst_ni) begin
+        link_wait--;
+        if (link_wait == 0) begin
+          link_up = 1'b1;
+          up_since = cycle;
+        end
+      end
+
+      drive_inputs();
+      link_hist.push_back(link_up);
+      #1;
+      trace_cycle();
+      check_credits();
+      check_read();
+      check_requests();
+      decide_grants();
+      begin
+        bit over;
+        over = 0;
+        for (int v = 0; v < NumVcs; v++) over |= pin_count[v] > int'(Reserved);
+        over_two_hist.push_back(over);
+      end
+      if (over_two_hist.size() > 8) void'(over_two_hist.pop_front());
+      if (link_hist.size() > 8) void'(link_hist.pop_front());
+
+      if (cycle - last_progress > 3000 && !drained())
+        fail($sformatf("no flit read and no credit returned for 3000 cycles"));
+
+      // Reset in mid-traffic
+      if (resets_left > 0 && generated > packets_total * (4 - resets_left) / 4 && chance(2)) begin
+        resets_left--;
+        $display("%s: reset at cycle %0d", test_name, cycle);
+        apply_reset(urange(1, 4));
+        send_pct = 100;
+        credit_delay = 0;
+        last_progress = cycle;
+        continue;
+      end
+
+      // End of traffic
+      if (generated >= packets_total && unsent_packets() == 0) begin
+        if (drain_start == 0) begin
+          drain_start = cycle;
+          va_pct = 100;
+          sa_pct = 100;
+          hold_pct = 0;
+          stall_permille = 0;
+          for (int p = 0; p < NumPorts; p++) for (int v = 0; v < NumVcs; v++) ext_hold[p][v] = 0;
+        end
+        if (drained() && cycle - last_progress > credit_delay + 2 && cycle - drain_start > credit_delay + 4) begin
+          final_checks();
+          if (flaps_left > 0) begin
+            // Link drop while idle, then traffic again after it comes back
+            flaps_left--;
+            link_up = 1'b0;
+            link_wait = urange(3, 30);
+            clear_link_state(1'b0);
+            up_since = -1;
+            packets_total = generated + 150;
+            drain_start = 0;
+            last_progress = cycle;
+            continue;
+          end
+          $display("%s: %0d flits read, %0d sunk, %0d bypass heads, peak fill %0d", test_name, flits_read, flits_sunk,
+                   bypass_heads, peak_fill);
+          if (scenario == "full") check(peak_fill >= int'(Cfg.BufDepth) - 4, "the buffer was never nearly full");
+          check(flits_read > 0, "no flit was forwarded");
+          if (scenario == "sink") check(flits_sunk > 0, "no flit was sunk");
+          if (scenario == "timing") check(bypass_heads > 20, "too few heads found their VC empty");
+          finish_test();
+        end
+        if (cycle - drain_start > 2000) fail("traffic did not drain within 2000 cycles");
+      end
+    end
+  end
+
+endmodule
