@@ -84,6 +84,7 @@ module sr_arbiter #(
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   LastOneHot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(last_q));

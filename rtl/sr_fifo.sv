@@ -74,6 +74,7 @@ module sr_fifo #(
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   Thermometer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((valid_q & (valid_q + 1'b1)) == '0));

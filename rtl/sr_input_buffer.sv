@@ -441,6 +441,7 @@ module sr_input_buffer
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   initial
     assert (Depth == 2 ** SlotWidth)

@@ -140,6 +140,7 @@ module sr_input_port
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   int unsigned pool_in_use;
 

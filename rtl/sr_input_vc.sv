@@ -183,6 +183,7 @@ module sr_input_vc
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   DecodeWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decode_i |-> state_q == VcIdle);

@@ -197,6 +197,7 @@ module sr_local_input
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   logic [NumClasses-1:0] in_packet_q;
 

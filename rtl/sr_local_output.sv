@@ -85,6 +85,7 @@ module sr_local_output
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   // Declared outside the loop because Verilator 5.052 checks a |=> property against the
   // wrong iteration when it uses a net declared inside a generate loop.

@@ -169,6 +169,7 @@ module sr_output_port
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   pool_t pool_sum;
 

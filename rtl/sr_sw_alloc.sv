@@ -209,6 +209,7 @@ module sr_sw_alloc
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   logic [NumPorts-1:0] in_normal;
 

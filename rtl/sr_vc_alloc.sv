@@ -170,6 +170,7 @@ module sr_vc_alloc
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   for (genvar o = 0; o < NumPorts; o++) begin : g_out_check
     for (genvar w = 0; w < NumVcs; w++) begin : g_vc_check

@@ -1,0 +1,66 @@
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+FLOW_HOME ?= /opt/orfs/flow
+BUILD     := $(CURDIR)/build
+RTL_F     := rtl/sr_router.f
+BUILDS    := 3d 4d
+TESTS     ?=
+
+export TMPDIR := /tmp
+
+.PHONY: all lint test elab synth model mutants pnr clean
+
+all: lint elab test
+
+# LINT
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator -Wall sr_router_$$b"; \
+	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) rtl/sr_router_$$b.sv \
+	    --top-module sr_router_$$b; \
+	  echo "slang sr_router_$$b"; \
+	  $(SLANG) -q --top sr_router_$$b -f $(RTL_F) rtl/sr_router_$$b.sv; \
+	done
+
+# SIMULATION
+
+test:
+	$(PYTHON) dv/run_tests.py $(TESTS)
+
+# ELABORATION
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "yosys elaboration sr_router_$$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/sr_router_$$b.log \
+	    -p "read_slang -f $(RTL_F) rtl/sr_router_$$b.sv --top sr_router_$$b" \
+	    -p "hierarchy -check -top sr_router_$$b; proc; flatten; opt_clean" \
+	    -p "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	    -p "check -assert"; \
+	done
+
+# SYNTHESIS AND LAYOUT
+
+synth:
+	bash syn/run_flow.sh synth
+
+pnr:
+	bash syn/run_flow.sh pnr
+
+# PROTOCOL MODELS
+
+model:
+	@command -v rumur >/dev/null || (apt-get update && apt-get install -y rumur)
+	bash model/run_models.sh
+
+# MUTANTS
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+clean:
+	rm -rf $(BUILD)
