@@ -291,6 +291,8 @@ Pipeline and latency
 
 A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles.
 
+An input port decodes at most one head per cycle. A head that enters an empty VC is decoded in its stage-2 cycle, unless a head that reached the front of another VC of the port lost the decode to an earlier bypass in the cycle before. That queued head then goes first and the new head is decoded one cycle later, so neither can be starved. A head that reaches the front of a VC after the previous tail has been read is decoded at the earliest in the cycle after that read.
+
 =====  ==================================================================================
 stage  work
 =====  ==================================================================================
@@ -346,4 +348,4 @@ offset       name             access  content
 0x104+8p     ``FLIT_OUT[p]``  RO      flits sent on port ``p``, wrapping 32-bit count
 ===========  ===============  ======  ====================================================
 
-A counter read returns the value before any increment in the same cycle. ``irq_o`` is low in the present build because no interrupt source exists yet.
+``p`` in the counter offsets is the network port number, 1 to N, so offsets 0x100 and 0x104 are unmapped. A counter read returns the value before any increment in the same cycle. ``irq_o`` is low in the present build because no interrupt source exists yet.

@@ -1,0 +1,136 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and saw only the requirements and the plan. Each finding below came with a concrete failing case. The plan was fixed as shown, and the table names the test or run that covers each fix. A second review of the plan added the cases S1 to S6. Test names are those of ``make test``. A row whose test does not exist yet says so.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - O1
+     - Both classes leave through one local output register. A request waiting there for the NI blocks the responses behind it, and two NIs that wait on each other's responses deadlock.
+     - serious
+     - One valid and ready channel per class in each direction, a per-class eject queue, and allocation that checks each class's space.
+     - ``o1_response_drain``
+   * - O2
+     - Two request packets to one node take local VC0 and VC1, and their flits interleave on an interface that names only the class.
+     - serious
+     - One VC per class at the local port, held from head to tail.
+     - ``o2_many_to_one``
+   * - O3
+     - The head of packet B enters a VC while packet A's flits are still queued and overwrites A's header register, so A is misrouted.
+     - serious
+     - A head is decoded and its header register loaded only at the front of its VC, with a bypass for an empty VC.
+     - ``ip3d_x_o3_seed4``, ``ip3d_y_o3_seed12``, ``o3_back_to_back``
+   * - O4
+     - A waiting head's age saturates, and its speculative request beats the body flits of the worm that holds the VC it waits for. Neither moves.
+     - serious
+     - Normal requests beat speculative ones in both arbiter stages, age orders requests only within a level, and a head speculates only when a free VC exists.
+     - ``alloc3d_saturated_seed1``, ``alloc4d_saturated_seed1``, cycle watchdog in every mesh test
+   * - O5
+     - One VC streaming alone gets 26 slots against the 28-cycle credit loop, so 26/28 of the link rate.
+     - minor
+     - None. The buffer size and the reservation are fixed by the requirements, and the specification states the limit.
+     - ``mesh_single_vc_stream``
+   * - L1
+     - A head whose only candidate port went down waits for the next epoch, while the router waits for that head to drain before it runs the next epoch.
+     - serious
+     - Such heads are re-routed with the new labels as soon as they are stable and leave the drain count.
+     - Not yet built. The protocol model checks it (``make model``).
+   * - L2
+     - With link (1,0,0)-(2,0,0) down, a packet from (0,0,0) to (3,0,2) with zero y offset meets the cut in P0 dec, and its escape needs y- at the mesh edge. It is sunk though it never used the link.
+     - serious
+     - The network is chosen by position when the hd offset is zero, 4D P0 dec packets may always escape, and the hd hop into a node without an escape is not offered while the ld hop is usable. The remaining cases are enumerated.
+     - ``route_compute_mesh_3d``, ``route_compute_mesh_4d``, ``route_enum_3d``, ``route_enum_4d``. The link-down runs on edge, corner and interior links are not yet built.
+   * - L3
+     - An ordered packet waits at its last hop when the link behind it fails. Every router runs the new epoch and a later packet on the new path arrives first.
+     - serious
+     - Order is kept within an epoch. Across a change the router raises an epoch-change indication and holds ordered injection, and the NI waits for acknowledgements.
+     - Not yet built.
+   * - L4
+     - A single-flit packet sits in the output register when the link drops, or is on the wire when it dies, and neither end records it.
+     - serious
+     - A flit counts as sent only on the pins with the link up. The output port reports the packets sent in the last W cycles as unconfirmed.
+     - Not yet built.
+   * - L5
+     - The far end's link comes up 8 cycles later, the single credit-init is lost, and the port never gets credits.
+     - serious
+     - Credit-init is absolute, repeated until the first flit, and taken only while waiting.
+     - ``ip3d_x_link_seed7``, ``ip3d_y_link_seed15`` for the receiver. The link flap test with skewed edges is not yet built.
+   * - B1
+     - Computing the next-hop route after the grant takes about 28 logic levels in stage 4.
+     - serious
+     - Next-hop routes for both candidates are computed during stage 3 and only selected in stage 4.
+     - ``make synth``
+   * - B2
+     - Age-aware speculative allocation with pairwise age compares and counter updates in the grant cycle takes about 30 levels.
+     - serious
+     - Age becomes a priority mask in front of one round-robin arbiter, and counters update from the registered grant.
+     - ``make synth``
+   * - B3
+     - A head injected at the local port took 5 cycles.
+     - serious
+     - The local input has no pin register, and the local route computation takes its place.
+     - ``mesh_latency_3d``, ``mesh_latency_4d``
+   * - B4
+     - In the last plane's inc network the VC allocator and the speculative request could pick different ports, so half those heads took 5 cycles.
+     - minor
+     - The preferred candidate is chosen once at head decode.
+     - ``mesh_latency_3d``, ``mesh_latency_4d``
+   * - B5
+     - The router is over 100,000 cells, past what places and routes whole.
+     - minor
+     - ``make pnr`` runs on reduced sizes or unit by unit.
+     - Not yet set up.
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S1
+     - Two neighbors each hold a request for their own NI in the buffer of their shared link. The link bounces. Credits for the whole port come back only when the buffer is empty, so each side's response waits for the other side's request to leave, and both hang with the link up.
+     - serious
+     - Credit-init is given per VC and for the pool. A VC's reserved slots are initialized once its own old flits have left, and the pool once no VC holds more than two flits.
+     - ``ip3d_x_link_seed7`` checks the per-VC init bits. The link-bounce deadlock test needs link-down handling and is not yet built.
+   * - S2
+     - Ordered packets already in flight when the epoch-change indication rises can be overtaken by a later packet on a new path, and the NI's wait for acknowledgements does not cover them.
+     - serious
+     - The NI numbers the ordered packets of each flow and restores their order at the destination. The specification states this as part of the NI contract.
+     - Not yet built.
+   * - S3
+     - With link (0,3,0)-(0,3,1) down in the 4x4x4 mesh, packets from (0,3,0) and from (1..3,3,0) to (0,3,1) are in the last plane on the top row with zero y offset, and no deroute or escape exists. They are sunk for as long as the link is down.
+     - serious
+     - Still open. The case is in the residual-failure enumeration and in the known issues.
+     - ``route_enum_3d``
+   * - S4
+     - A node whose buffers happen to be empty reports removal complete at once, while its neighbors still route worms through it.
+     - serious
+     - Removal completes only when every neighbor runs the removal epoch and holds no worm toward the node, W more cycles have passed, and the node holds no flit.
+     - Not yet built.
+   * - S5
+     - A healthy destination that is unsafe in the packet's subnetwork looks, in the upstream's word, exactly like a dead one, so the packet is derouted into a dead end.
+     - serious
+     - The sideband word carries an alive mask beside the usable masks, and the hop into the destination uses it.
+     - ``route_unsafe_destination_3d``
+   * - S6
+     - A head is read from the buffer and caught unsent in the output register when the link drops. Its slot and credit are already reused, so the packet cannot be re-routed.
+     - serious
+     - A slot is freed and its credit returned only after its flit has been sent onward. Rewinding the VC to the unsent head is part of the link-down work.
+     - Not yet built.
