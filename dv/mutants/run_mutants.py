@@ -1,0 +1,68 @@
+#!/usr/bin/env python3
+"""Apply each row of mutants.tsv to a copy of the tree and run its test there."""
+
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WORK = os.path.join(ROOT, "build", "mutants")
+
+
+def run(row):
+    ident, path, number, old, new, test = (row["id"], row["file"], int(row["line"]),
+                                           row["old"], row["new"], row["test"])
+    copy = os.path.join(WORK, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
+    target = os.path.join(copy, path)
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    if lines[number - 1].strip() != old:
+        return ident, "stale", f"line {number} of {path} no longer reads as the table says"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "1", test],
+                            cwd=copy, capture_output=True, text=True)
+    output = result.stdout
+    if "build " in output and "FAILED" in output.split("\n")[0]:
+        return ident, "no-build", "the mutant does not build"
+    if "time-out" in output:
+        return ident, "survived", "wall-clock time-out is no kill"
+    if result.returncode != 0 and "FAIL " in output:
+        reason = [l for l in output.split("\n") if l.startswith("FAIL ")][0]
+        return ident, "killed", reason
+    return ident, "survived", "test passed"
+
+
+def main():
+    with open(TABLE) as handle:
+        lines = [line.rstrip("\n").split("\t") for line in handle]
+    header, rows = lines[0], [dict(zip(lines[0], line)) for line in lines[1:]]
+    selected = [r for r in rows if len(sys.argv) < 2 or r["id"] in sys.argv[1:]]
+    os.makedirs(WORK, exist_ok=True)
+    killed = survived = broken = 0
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for ident, status, reason in pool.map(run, selected):
+            print(f"{ident} {status}: {reason}")
+            if status == "killed":
+                killed += 1
+            elif status == "survived":
+                survived += 1
+            else:
+                broken += 1
+    print(f"{killed} killed, {survived} survived, {broken} not run")
+    print(f"{killed} passed, {survived + broken} failed")
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
