@@ -291,7 +291,7 @@ Pipeline and latency
 
 A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles.
 
-An input port decodes at most one head per cycle. A head that enters an empty VC is decoded in its stage-2 cycle, unless a head that reached the front of another VC of the port lost the decode to an earlier bypass in the cycle before. That queued head then goes first and the new head is decoded one cycle later, so neither can be starved. A head that reaches the front of a VC after the previous tail has been read is decoded at the earliest in the cycle after that read.
+An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A queued head is at the front of its VC, either behind a tail that has been read (ready at the earliest in the cycle after that read) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
 
 =====  ==================================================================================
 stage  work
@@ -316,16 +316,49 @@ Where requests meet on one resource the outcome is as follows.
 Epochs, link down and records
 =============================
 
-These rules are part of the design. The present build does not yet contain the label engine or the reconfiguration controller, so none of this section is exercised yet.
+These rules are part of the design. The present build does not yet contain the label engine or the reconfiguration controller, so this section is not yet exercised by the RTL. The label and epoch protocol was model-checked in rumur before that RTL (see Protocol model below).
 
-- A router starts a new epoch on a local trigger (link down or up, node-removal command, fault map override write) or on a newer epoch from a neighbor. Epochs are 4-bit counters compared by serial arithmetic.
-- Labels of a new epoch are computed from scratch and iterated with the neighbors' words of that epoch. Routing keeps the active labels, with dead ports masked at once.
-- Stability rises by one per round, is cleared by any label change and is capped by the lowest neighbor count plus one. Labels are stable when it reaches the mesh diameter.
-- Once stable, new routes carry the new epoch. Old-epoch heads in the input VCs are still honored, and the router runs the new epoch once none is left. A head whose every candidate port is down is re-routed with the new labels as soon as they are stable.
+Epochs
+------
+
+- A router starts a new epoch on a local trigger (link down or up, node-removal command, fault map override write) or on a word from a neighbor that carries a newer epoch.
+- Epochs are 4-bit counters. Epoch ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7. Every epoch started before the slowest router runs one must fit in that window, which a 3-bit counter does not guarantee (a link flap seen 12 cycles late at the far end starts four epochs).
+- Merging: an idle router still one epoch behind that triggers moves to the epoch its neighbors already started, so two triggers in the same few cycles make one epoch. A trigger while labeling or draining epoch ``e`` starts ``e + 1``. The two ends of a link trigger separately.
+- A word with an older epoch is dropped, removal flag included, because its sender will catch up. A word with a newer epoch makes the router adopt that epoch and restart labeling from its own link state, clearing its copies for the new epoch, its round and its stability count.
+- Labeling: the new epoch's labels are computed from scratch into a shadow set and iterated with the neighbors' words of the same epoch. Routing keeps the active labels, with dead ports masked at once.
+- A round ends when every port whose link is up has delivered a fresh word of the newest epoch. The stability count then becomes ``min(count + 1, lowest neighbor count + 1, diameter)``. A label change clears the count and restarts the round, counting the port that delivered the change as fresh. A router with no live link completes rounds without words. An idle router advertises a count equal to the diameter.
+- A router resends its word while a neighbor in the same epoch lacks a fresh word from it, besides the periodic refresh.
+- Labels are stable when the count reaches the mesh diameter from the straps. Counting cycles instead of rounds would declare stability in the middle of a cascade.
+- Drain: once stable, new routes carry the new epoch. A forwarded head carries the epoch its next-hop route was computed under. A head that arrives with an older epoch while the router is labeling or draining joins the drain count. The router runs the new epoch (active labels take the shadow labels, the kept neighbor words switch banks, the epoch register updates, status and interrupt are raised) once the count is zero. A head with an older epoch that arrives after that is re-routed locally.
+- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed with the new labels in the cycle they are declared stable and leaves the drain count. It is never dropped for that reason.
+- The receiving router keeps each neighbor's last word in two banks (active and new epoch), each entry tagged with its epoch. Starting an epoch clears the new bank. A same-epoch word from a neighbor after the router runs that epoch must equal the kept active copy.
+- The epoch-change indication rises with the trigger and falls once the router runs the new epoch and its neighbors have reported running it out to the mesh diameter. The exact rule for the fall is not yet settled or model-checked.
+- After reset a router adopts the epoch its neighbors advertise and labels before its local port accepts anything.
+
+Link down, node removal and records
+-----------------------------------
+
 - Link down at the sender cuts every worm that has sent its head but not its tail, and a worm whose head was not sent is released and re-routed from its own slot. The output port reports the packets that had a flit sent in the last W cycles as unconfirmed.
 - Link down at the receiver appends a poisoned tail to every worm without its tail.
+- Link-down detection at the far end of a link must be bounded, because the rounds of every router wait for the words of every live link.
 - Node removal completes only when every neighbor runs the removal epoch and holds no worm toward the node, W more cycles have passed, and the node holds no flit.
 - The fault record queue holds routing failures, cuts, unconfirmed packets, truncations and epoch changes. Overflow is counted and flagged.
+
+Protocol model
+--------------
+
+Two rumur models are run by ``make model``, outside CI. Each run must finish within five minutes, so both are cut down.
+
+===========================  =========================================================================  ========  ======
+model                        size and scope                                                              states    result
+===========================  =========================================================================  ========  ======
+``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up         43,970    no error
+``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   no error
+===========================  =========================================================================  ========  ======
+
+The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1) and removals of those nodes. The far end sees a change 0, 1, 4 or 12 cycles late.
+
+The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 
 Reset
 =====

@@ -74,7 +74,9 @@ module tb_input_port
     int unsigned        read;
     longint             head_arrive = -1;
     longint             last_arrive = -1;
-    longint             expect_va = -1;   // first VC request cycle of a bypass head
+    bit                 bypass;           // entered an empty VC
+    longint             ready_at = -1;    // first cycle the port may decode it, -1 when unknown
+    longint             first_va = -1;    // first VC request seen
     longint             front_since = -1; // reached the front of its VC, -1 when unknown
     int unsigned        seq_base;         // index of the head in its VC's flit sequence
     bit                 va_done;
@@ -129,7 +131,16 @@ module tb_input_port
   int unsigned flits_read;
   int unsigned flits_sunk;
   int unsigned bypass_heads;
+  int unsigned bypass_late;
+  int unsigned bypass_undecided;
   int          peak_fill;
+
+  // HEAD DECODE MODEL
+
+  Packet       new_head;
+  Packet       bypass_due[longint];      // by stage-2 cycle
+  Packet       late_due[longint];        // by the cycle of the late VC request
+  byte         bypass_decode[longint];   // 1 a bypass head was decoded, 2 one may have been
 
   // ALLOCATOR MODEL STATE
 
@@ -230,6 +241,20 @@ module tb_input_port
       return null;
     end
     return null;
+  endfunction
+
+  // What is ahead of pkt in its VC: 0 nothing, 1 only sink packets that may
+  // still be there, 2 anything else. A sunk flit is gone once its credit is seen.
+  function automatic int vc_ahead(int v, Packet pkt);
+    int ahead;
+    ahead = 0;
+    foreach (vc_q[v][i]) begin
+      Packet q = vc_q[v][i];
+      if (q == pkt) return ahead;
+      if (!q.sink) return 2;
+      if (q.seq_base + q.flits.size() > credits[v]) ahead = 1;
+    end
+    return 2;
   endfunction
 
   // PACKET GENERATION
@@ -422,6 +447,11 @@ module tb_input_port
     pool_maybe_at = -1;
     pool_sure_at = -1;
     credit_line.delete();
+    if (drop_packets) begin
+      bypass_due.delete();
+      late_due.delete();
+      bypass_decode.delete();
+    end
     st_grant_next = '0;
     st_packet_next = null;
     for (int p = 0; p < NumPorts; p++)
@@ -434,6 +464,7 @@ module tb_input_port
   // DRIVE ONE CYCLE
 
   task automatic drive_inputs();
+    new_head = null;
     va_grant = '0;
     for (int v = 0; v < NumVcs; v++) va_grant[v] = va_grant_next[v];
     st_grant = st_grant_next;
@@ -473,10 +504,7 @@ module tb_input_port
       pkt.head_arrive = cycle;
       pkt.seq_base = seq_sink[v].size();
       if (vc_q[v][0] == pkt || pkt.front_since == -2) pkt.front_since = cycle;
-      if (!pkt.sink && vc_q[v][0] == pkt && last_read[v] < cycle) begin
-        pkt.expect_va = cycle + 2;
-        bypass_heads++;
-      end
+      new_head = pkt;
     end
     pkt.sent++;
     pkt.last_arrive = cycle;
@@ -631,30 +659,177 @@ module tb_input_port
         void'(vc_q[v].pop_front());
       end
       void'(vc_q[v].pop_front());
-      if (vc_q[v].size() > 0 && vc_q[v][0].head_arrive >= 0)
+      if (vc_q[v].size() > 0 && vc_q[v][0].head_arrive >= 0) begin
         vc_q[v][0].front_since = cycle > vc_q[v][0].head_arrive ? cycle : vc_q[v][0].head_arrive;
-      else if (vc_q[v].size() > 0)
+        vc_q[v][0].ready_at = cycle + 1;
+      end else if (vc_q[v].size() > 0) begin
         vc_q[v][0].front_since = -2;
+      end
     end
+  endtask
+
+  // HEAD DECODE MODEL
+
+  // Did a queued head of a VC other than v wait for decode in cycle t and lose
+  // it to a bypass head? Returns 1 with the losers, 0 when none did, and 2 when
+  // the model cannot tell. A sink head raises no request, so its decode cycle is
+  // known only when it became ready in t, and heads behind a sink packet are
+  // never known.
+  function automatic int lost_to_bypass(int v, longint t, ref Packet losers[$]);
+    bit undecided;
+    losers.delete();
+    if (!bypass_decode.exists(t)) return 0;
+    undecided = 0;
+    for (int u = 0; u < NumVcs; u++) begin
+      if (u == v) continue;
+      foreach (vc_q[u][i]) begin
+        Packet q = vc_q[u][i];
+        if (q.head_arrive < 0 || q.head_arrive > t - 1) break;
+        if (!q.sink && q.first_va >= 0 && q.first_va <= t + 1) break;
+        if (q.bypass) begin
+          if (q.sink) continue;
+          break;
+        end
+        if (q.ready_at < 0) begin
+          undecided = 1;
+          break;
+        end
+        if (q.ready_at > t) break;
+        if (q.sink && q.ready_at != t) undecided = 1;
+        else losers.push_back(q);
+        break;
+      end
+    end
+    if (losers.size() > 0 && bypass_decode[t] == 1) return 1;
+    if (losers.size() > 0 || undecided) return 2;
+    return 0;
+  endfunction
+
+  function automatic void mark_bypass_decode(longint t, byte how);
+    if (!bypass_decode.exists(t) || how == 1) bypass_decode[t] = how;
+  endfunction
+
+  // Runs after this cycle's credits and before its read. A read in the arrival
+  // cycle leaves the head queued, as the tail is still in the VC at stage 2.
+  task automatic classify_head();
+    Packet pkt;
+    int    v;
+    pkt = new_head;
+    new_head = null;
+    if (pkt == null) return;
+    v = pkt.in_vc;
+    case (vc_ahead(v, pkt))
+      0: begin
+        pkt.bypass = 1;
+        pkt.ready_at = cycle + 1;
+        bypass_due[cycle + 1] = pkt;
+        if (!pkt.sink) bypass_heads++;
+      end
+      1: begin
+        mark_bypass_decode(cycle + 1, 2);
+        mark_bypass_decode(cycle + 2, 2);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A bypass head whose stage-2 cycle was the last cycle
+  task automatic check_bypass(Packet b);
+    int     v;
+    longint stage2;
+    int     verdict;
+    Packet  losers[$];
+
+    v = b.in_vc;
+    stage2 = cycle - 1;
+    verdict = lost_to_bypass(v, stage2 - 1, losers);
+
+    if (b.sink) begin
+      mark_bypass_decode(stage2, (verdict == 0) ? 1 : 2);
+      if (verdict != 0) mark_bypass_decode(stage2 + 1, 2);
+      return;
+    end
+
+    if (va_req[v].valid) begin
+      mark_bypass_decode(stage2, 1);
+      check_soft(sa_req[v].valid && sa_req[v].spec, "bypass speculative request late",
+                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d) raised its VC request but no speculative switch request at %0d",
+                           vc_text(v), b.id, b.head_arrive, cycle));
+      return;
+    end
+
+    if (verdict == 0) begin
+      check_soft(0, "bypass VC request late",
+                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d): expected VC request at %0d, seen none, and no queued head lost the decode to a bypass head at %0d",
+                           vc_text(v), b.id, b.head_arrive, cycle, stage2 - 1));
+      mark_bypass_decode(stage2 + 1, 2);
+      return;
+    end
+
+    // The queued head that lost in the cycle before goes first
+    if (verdict == 1) begin
+      bit first;
+      bit seen;
+      first = 0;
+      seen = 1;
+      foreach (losers[i]) begin
+        if (losers[i].sink) seen = 0;
+        else if (losers[i].first_va == cycle) first = 1;
+      end
+      if (seen)
+        check_soft(first, "queued head not decoded first",
+                   $sformatf("%s: bypass head of packet %0d waited at %0d, but the queued head of packet %0d (vc %0d) raised no VC request at %0d",
+                             vc_text(v), b.id, stage2, losers[0].id, losers[0].in_vc, cycle));
+      bypass_late++;
+    end else begin
+      // A delay the model cannot explain counts against the port until a case shows otherwise
+      bypass_undecided++;
+      check_soft(0, "bypass VC request late, cause undecided",
+                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d): no VC request at %0d, and the model cannot tell whether a queued head lost the decode at %0d",
+                           vc_text(v), b.id, b.head_arrive, cycle, stage2 - 1));
+    end
+    mark_bypass_decode(stage2 + 1, 1);
+    late_due[cycle + 1] = b;
   endtask
 
   // REQUEST CHECKS
 
   task automatic check_requests();
+    // First VC request of every head
+    for (int v = 0; v < NumVcs; v++) if (va_req[v].valid) begin
+      Packet pkt;
+      string why;
+      pkt = waiting_head(v, 1'b0, why);
+      if (pkt != null && pkt.first_va < 0) begin
+        pkt.first_va = cycle;
+        if (!pkt.bypass && pkt.ready_at >= 0)
+          check_soft(cycle >= pkt.ready_at + 1, "queued head decoded early",
+                     $sformatf("%s: packet %0d raised its VC request at %0d, the tail ahead was read at %0d",
+                               vc_text(v), pkt.id, cycle, pkt.ready_at - 1));
+      end
+    end
+
+    // Stage timing of a head that found its VC empty
+    if (bypass_due.exists(cycle - 1)) begin
+      check_bypass(bypass_due[cycle - 1]);
+      bypass_due.delete(cycle - 1);
+    end
+    if (late_due.exists(cycle)) begin
+      Packet b = late_due[cycle];
+      int    v = b.in_vc;
+      check_soft(va_req[v].valid, "bypass VC request late",
+                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d) lost the decode at %0d: expected VC request at %0d, seen none",
+                           vc_text(v), b.id, b.head_arrive, cycle - 2, cycle));
+      check_soft(sa_req[v].valid && sa_req[v].spec, "bypass speculative request late",
+                 $sformatf("%s: bypass head of packet %0d raised no speculative switch request at %0d",
+                           vc_text(v), b.id, cycle));
+      late_due.delete(cycle);
+    end
+    if (bypass_decode.exists(cycle - 8)) bypass_decode.delete(cycle - 8);
+
     for (int v = 0; v < NumVcs; v++) begin
       Packet pkt;
       string why;
-
-      // Stage timing of a head that found its VC empty
-      foreach (vc_q[v][i]) if (vc_q[v][i].expect_va == cycle) begin
-        Packet b = vc_q[v][i];
-        check_soft(va_req[v].valid, "bypass VC request late",
-                   $sformatf("%s: bypass head of packet %0d (on the pins at %0d) raised no VC request at %0d",
-                             vc_text(v), b.id, b.head_arrive, cycle));
-        check_soft(sa_req[v].valid && sa_req[v].spec, "bypass speculative request late",
-                   $sformatf("%s: bypass head of packet %0d raised no speculative switch request at %0d",
-                             vc_text(v), b.id, cycle));
-      end
 
       if (va_req[v].valid) begin
         sr_va_req_t r;
@@ -857,6 +1032,8 @@ module tb_input_port
     setup_scenario();
     randomize_environment();
     bypass_heads = 0;
+    bypass_late = 0;
+    bypass_undecided = 0;
     peak_fill = 0;
     flits_read = 0;
     flits_sunk = 0;
@@ -892,6 +1069,7 @@ module tb_input_port
       #1;
       trace_cycle();
       check_credits();
+      classify_head();
       check_read();
       check_requests();
       decide_grants();
@@ -944,6 +1122,8 @@ module tb_input_port
           end
           $display("%s: %0d flits read, %0d sunk, %0d bypass heads, peak fill %0d", test_name, flits_read, flits_sunk,
                    bypass_heads, peak_fill);
+          $display("%s: %0d bypass heads a cycle late behind a queued head, %0d late with the cause not decided",
+                   test_name, bypass_late, bypass_undecided);
           if (scenario == "full") check(peak_fill >= int'(Cfg.BufDepth) - 4, "the buffer was never nearly full");
           check(flits_read > 0, "no flit was forwarded");
           if (scenario == "sink") check(flits_sunk > 0, "no flit was sunk");
