@@ -33,14 +33,24 @@ module sr_output_port
 
   // OUTPUT REGISTER
 
+  logic     link_up_q;
+  logic     launch;
   logic     flit_valid_q;
   sr_flit_t flit_q;
 
-  // A flit granted into a link that is down is dropped, because it must not reach the
-  // pins after the link comes back up with counters that never charged it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) link_up_q <= 1'b0;
+    else link_up_q <= link_up_i;
+  end
+
+  // A flit granted while the link was down is dropped, because it must not reach the
+  // pins after the link comes back up with counters that never charged it. The grant
+  // itself is gated by the registered link state to keep the pin off the allocator path.
+  assign launch = sel_i.valid && link_up_i && link_up_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) flit_valid_q <= 1'b0;
-    else flit_valid_q <= sel_i.valid && link_up_i;
+    else flit_valid_q <= launch;
   end
 
   always_ff @(posedge clk_i) begin
@@ -94,7 +104,7 @@ module sr_output_port
     pool_take = 1'b0;
     pool_give = 1'b0;
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      sent[v] = sel_i.valid && (sel_i.vc == VcWidth'(v));
+      sent[v] = launch && (sel_i.vc == VcWidth'(v));
       credited[v] = credit_valid_q && (credit_vc_q == VcWidth'(v));
       out_d[v] = out_q[v] + count_t'(sent[v]) - count_t'(credited[v]);
       if (sent[v] && !credited[v] && (out_q[v] >= Reserved)) pool_take = 1'b1;
@@ -129,7 +139,7 @@ module sr_output_port
   // Credit is judged on the next-state counts, so the flit named by the registered grant
   // is already charged and a credit in the input register can be reused at once.
   // The compares are taken on the registered counts to keep adders off the allocator path.
-  // It is gated by link_up_i to avoid a grant that would reach the pins after a short drop.
+  // A grant in the cycle the link falls is dropped at the output register.
   logic [NumVcs-1:0] reserved_free;
   logic              pool_free;
   logic              pool_open;
@@ -144,7 +154,7 @@ module sr_output_port
         ((pool_used_q == PoolFull - 1'b1) && !(pool_take && !pool_give)) ||
         ((pool_used_q == PoolFull) && pool_give && !pool_take);
     pool_open = pool_ready_d && pool_free;
-    ovc_credit_o = {NumVcs{link_up_i}} & ready_d & (reserved_free | {NumVcs{pool_open}});
+    ovc_credit_o = {NumVcs{link_up_q}} & ready_d & (reserved_free | {NumVcs{pool_open}});
   end
 
   // OUTPUT VC STATE
@@ -152,7 +162,12 @@ module sr_output_port
   logic [NumVcs-1:0] busy_q;
   logic [NumVcs-1:0] release_vc;
 
-  assign release_vc = sent & {NumVcs{xbar_flit_i.tail}};
+  // A tail releases its VC even when the link drop kept it off the pins
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      release_vc[v] = sel_i.valid && (sel_i.vc == VcWidth'(v)) && xbar_flit_i.tail;
+    end
+  end
 
   // A single-flit packet is allocated and released in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
