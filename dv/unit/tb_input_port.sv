@@ -76,6 +76,8 @@ module tb_input_port
     longint             last_arrive = -1;
     bit                 bypass;           // entered an empty VC
     longint             ready_at = -1;    // first cycle the port may decode it, -1 when unknown
+    bit                 decoded;
+    longint             decode_at = -1;   // -1 while not decoded or when the cycle is unknown
     longint             first_va = -1;    // first VC request seen
     longint             front_since = -1; // reached the front of its VC, -1 when unknown
     int unsigned        seq_base;         // index of the head in its VC's flit sequence
@@ -118,6 +120,7 @@ module tb_input_port
   bit          seq_sink    [NumVcs][$];
   longint      seq_arrive  [NumVcs][$];
   longint      seq_read    [NumVcs][$];
+  longint      seq_credit  [NumVcs][$];
   int unsigned credits     [NumVcs];
   int          pin_count   [NumVcs];
   longint      first_arrive[NumVcs];
@@ -132,15 +135,20 @@ module tb_input_port
   int unsigned flits_sunk;
   int unsigned bypass_heads;
   int unsigned bypass_late;
-  int unsigned bypass_undecided;
+  int unsigned heads_predicted;
+  int unsigned heads_undecided;
+  int unsigned heads_behind_sink;
   int          peak_fill;
 
   // HEAD DECODE MODEL
 
+  typedef enum int {HeadNone, HeadBypass, HeadQueued, HeadUnknown} head_state_e;
+
   Packet       new_head;
-  Packet       bypass_due[longint];      // by stage-2 cycle
-  Packet       late_due[longint];        // by the cycle of the late VC request
-  byte         bypass_decode[longint];   // 1 a bypass head was decoded, 2 one may have been
+  longint      trace_from;
+  longint      trace_to;
+  bit          decode_known;             // model decode state matches the port
+  bit [1:0]    queued_first_may;         // values the queued-first state may have
 
   // ALLOCATOR MODEL STATE
 
@@ -432,6 +440,7 @@ module tb_input_port
         seq_sink[v].delete();
         seq_arrive[v].delete();
         seq_read[v].delete();
+        seq_credit[v].delete();
         credits[v] = 0;
         pin_count[v] = 0;
         last_read[v] = -1;
@@ -448,9 +457,8 @@ module tb_input_port
     pool_sure_at = -1;
     credit_line.delete();
     if (drop_packets) begin
-      bypass_due.delete();
-      late_due.delete();
-      bypass_decode.delete();
+      decode_known = 1;
+      queued_first_may = 2'b01;
     end
     st_grant_next = '0;
     st_packet_next = null;
@@ -564,6 +572,7 @@ module tb_input_port
         check(seq_read[v][index] >= 0 && seq_read[v][index] <= cycle - 2,
               $sformatf("%s: credit for flit %0d before its confirmation cycle (read at %0d)", vc_text(v), index, seq_read[v][index]));
       if (seq_sink[v][index]) flits_sunk++;
+      seq_credit[v].push_back(cycle);
       credits[v]++;
       pin_count[v]--;
       last_progress = cycle;
@@ -662,6 +671,10 @@ module tb_input_port
       if (vc_q[v].size() > 0 && vc_q[v][0].head_arrive >= 0) begin
         vc_q[v][0].front_since = cycle > vc_q[v][0].head_arrive ? cycle : vc_q[v][0].head_arrive;
         vc_q[v][0].ready_at = cycle + 1;
+        if (vc_q[v][0].head_arrive == cycle) begin
+          vc_q[v][0].bypass = 1;
+          if (!vc_q[v][0].sink) bypass_heads++;
+        end
       end else if (vc_q[v].size() > 0) begin
         vc_q[v][0].front_since = -2;
       end
@@ -670,126 +683,290 @@ module tb_input_port
 
   // HEAD DECODE MODEL
 
-  // Did a queued head of a VC other than v wait for decode in cycle t and lose
-  // it to a bypass head? Returns 1 with the losers, 0 when none did, and 2 when
-  // the model cannot tell. A sink head raises no request, so its decode cycle is
-  // known only when it became ready in t, and heads behind a sink packet are
-  // never known.
-  function automatic int lost_to_bypass(int v, longint t, ref Packet losers[$]);
-    bit undecided;
-    losers.delete();
-    if (!bypass_decode.exists(t)) return 0;
-    undecided = 0;
-    for (int u = 0; u < NumVcs; u++) begin
-      if (u == v) continue;
-      foreach (vc_q[u][i]) begin
-        Packet q = vc_q[u][i];
-        if (q.head_arrive < 0 || q.head_arrive > t - 1) break;
-        if (!q.sink && q.first_va >= 0 && q.first_va <= t + 1) break;
-        if (q.bypass) begin
-          if (q.sink) continue;
-          break;
-        end
-        if (q.ready_at < 0) begin
-          undecided = 1;
-          break;
-        end
-        if (q.ready_at > t) break;
-        if (q.sink && q.ready_at != t) undecided = 1;
-        else losers.push_back(q);
-        break;
+  // First head of VC v still to be decoded, and how it stands for a decode in
+  // cycle t. A head behind a sink packet reaches the front when the sink tail
+  // is dropped, which the pins do not show, so from the cycle after the sink
+  // decode its readiness is unknown.
+  function automatic head_state_e front_head(int v, longint t, output Packet head);
+    bit     sink_ahead;
+    bit     sink_time_unknown;
+    longint sink_decode;
+    head = null;
+    sink_ahead = 0;
+    sink_time_unknown = 0;
+    sink_decode = -1;
+    foreach (vc_q[v][i]) begin
+      Packet q = vc_q[v][i];
+      if (q.decoded) begin
+        if (!q.sink) return HeadNone;
+        sink_ahead = 1;
+        if (q.decode_at < 0) sink_time_unknown = 1;
+        else if (q.decode_at > sink_decode) sink_decode = q.decode_at;
+        continue;
       end
+      if (q.head_arrive < 0 || q.head_arrive + 1 > t) return HeadNone;
+      head = q;
+      if (q.bypass) return (q.head_arrive + 1 == t) ? HeadBypass : HeadQueued;
+      if (q.ready_at >= 0) return (q.ready_at <= t) ? HeadQueued : HeadNone;
+      if (sink_ahead && !sink_time_unknown && t <= sink_decode) return HeadNone;
+      return HeadUnknown;
     end
-    if (losers.size() > 0 && bypass_decode[t] == 1) return 1;
-    if (losers.size() > 0 || undecided) return 2;
+    return HeadNone;
+  endfunction
+
+  // Every packet ahead of pkt is a sink whose last credit reached the pins by t.
+  // The credit register puts a drop at least a cycle before its credit.
+  function automatic bit sunk_ahead_by(int v, Packet pkt, longint t);
+    foreach (vc_q[v][i]) begin
+      Packet q = vc_q[v][i];
+      int    last;
+      if (q == pkt) return 1;
+      if (!q.sink) return 0;
+      last = q.seq_base + q.flits.size() - 1;
+      if (last >= seq_credit[v].size() || seq_credit[v][last] > t) return 0;
+    end
     return 0;
   endfunction
 
-  function automatic void mark_bypass_decode(longint t, byte how);
-    if (!bypass_decode.exists(t) || how == 1) bypass_decode[t] = how;
+  function automatic string head_text(Packet pkt);
+    return $sformatf("packet %0d (vc %0d, %s head on the pins at %0d, ready at %0d)", pkt.id, pkt.in_vc,
+                     pkt.bypass ? "bypass" : "queued", pkt.head_arrive, pkt.ready_at);
   endfunction
 
-  // Runs after this cycle's credits and before its read. A read in the arrival
-  // cycle leaves the head queued, as the tail is still in the VC at stage 2.
+  // Specified choice for one cycle, as a VC or -1
+  function automatic void decide(head_state_e how[NumVcs], bit first_queued, output int pick, output bit next_first);
+    int bypass;
+    int queued;
+    bypass = -1;
+    queued = -1;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (how[v] == HeadBypass) bypass = v;
+      if (how[v] == HeadQueued && queued < 0) queued = v;
+    end
+    if (bypass >= 0 && !(first_queued && queued >= 0)) begin
+      pick = bypass;
+      next_first = queued >= 0;
+    end else begin
+      pick = queued;
+      next_first = 0;
+    end
+  endfunction
+
+  // Decode of the last cycle, seen through the VC requests of this one. Every
+  // case the pins leave open is tried: a head behind sink drops waiting, ready
+  // as a queued head or, in its stage-2 cycle, as a bypass head, and both values
+  // of the queued-first state when it is not known.
+  task automatic step_decode();
+    longint      t;
+    Packet       heads[NumVcs];
+    head_state_e state[NumVcs];
+    int          open_vcs[$];
+    Packet       seen[$];
+    int          picks[$];
+    bit          nexts[$];
+    bit          fits[$];
+    Packet       pick;
+    bit          predicted;
+
+    t = cycle - 1;
+    pick = null;
+    predicted = 0;
+
+    // A VC emptied by sink drops before the stage-2 cycle takes a bypass head
+    for (int v = 0; v < NumVcs; v++)
+      foreach (vc_q[v][i]) begin
+        Packet q = vc_q[v][i];
+        if (q.head_arrive < 0 || q.head_arrive + 1 != t) continue;
+        if (!q.bypass && q.ready_at < 0 && sunk_ahead_by(v, q, t)) begin
+          q.bypass = 1;
+          q.ready_at = t;
+          if (!q.sink) bypass_heads++;
+        end
+        break;
+      end
+
+    for (int v = 0; v < NumVcs; v++) begin
+      state[v] = front_head(v, t, heads[v]);
+      if (state[v] == HeadUnknown) open_vcs.push_back(v);
+      foreach (vc_q[v][i]) if (!vc_q[v][i].sink && vc_q[v][i].first_va == cycle) seen.push_back(vc_q[v][i]);
+    end
+    check_soft(seen.size() <= 1, "two heads decoded in one cycle",
+               $sformatf("port %0d: %0d heads raised their first VC request at %0d", PortIndex, seen.size(), cycle));
+
+    // Every open case against the requests
+    if (decode_known) begin
+      int cases;
+      int fit_pick;
+      bit agree;
+      bit any_fit;
+      bit [1:0] next_may;
+
+      cases = (queued_first_may == 2'b11) ? 2 : 1;
+      foreach (open_vcs[i]) cases *= (heads[open_vcs[i]].head_arrive + 1 == t) ? 3 : 2;
+      for (int c = 0; c < cases; c++) begin
+        head_state_e how[NumVcs];
+        int          rest;
+        bit          first_queued;
+        int          p;
+        bit          next_first;
+        rest = c;
+        how = state;
+        foreach (open_vcs[i]) begin
+          int options;
+          int option;
+          options = (heads[open_vcs[i]].head_arrive + 1 == t) ? 3 : 2;
+          option = rest % options;
+          rest = rest / options;
+          how[open_vcs[i]] = (option == 0) ? HeadNone : (option == 1 && options == 3) ? HeadBypass : HeadQueued;
+        end
+        first_queued = (queued_first_may == 2'b11) ? rest[0] : queued_first_may[1];
+        decide(how, first_queued, p, next_first);
+        picks.push_back(p);
+        nexts.push_back(next_first);
+        fits.push_back((p >= 0 && !heads[p].sink) ? (seen.size() == 1 && seen[0] == heads[p]) : (seen.size() == 0));
+      end
+
+      predicted = 1;
+      foreach (picks[i]) if (picks[i] != picks[0]) predicted = 0;
+      fit_pick = -1;
+      agree = 1;
+      any_fit = 0;
+      next_may = '0;
+      foreach (picks[i]) if (fits[i]) begin
+        if (any_fit && picks[i] != fit_pick) agree = 0;
+        fit_pick = picks[i];
+        any_fit = 1;
+        next_may[nexts[i]] = 1'b1;
+      end
+
+      if (!any_fit) begin
+        if (predicted && picks[0] >= 0 && !heads[picks[0]].sink && !(seen.size() > 0 && seen[0] == heads[picks[0]]))
+          check_soft(0, "head VC request not in the cycle after its decode",
+                     $sformatf("%s: %s is decoded at %0d: expected its first VC request at %0d, seen %s",
+                               vc_text(picks[0]), head_text(heads[picks[0]]), t, cycle,
+                               heads[picks[0]].first_va >= 0 ? $sformatf("at %0d", heads[picks[0]].first_va) : "none"));
+        else if (!predicted && seen.size() == 0)
+          check_soft(0, "head VC request not in the cycle after its decode",
+                     $sformatf("port %0d: no head raised its first VC request at %0d, but every order open at %0d decodes one",
+                               PortIndex, cycle, t));
+        foreach (seen[i])
+          check_soft(0, "head decoded out of order",
+                     $sformatf("%s: %s raised its first VC request at %0d, but the decode at %0d goes to %s",
+                               vc_text(seen[i].in_vc), head_text(seen[i]), cycle, t, !predicted ? "another head in every open case" :
+                               picks[0] < 0 ? "no head" : head_text(heads[picks[0]])));
+        decode_known = 0;
+      end else if (!agree) begin
+        // Only a sink decode can leave the fitting cases apart
+        decode_known = 0;
+      end else begin
+        queued_first_may = next_may;
+        if (fit_pick >= 0) begin
+          pick = heads[fit_pick];
+          pick.decoded = 1;
+          pick.decode_at = t;
+          if (!pick.sink && predicted) begin
+            heads_predicted++;
+            if (pick.bypass && t > pick.head_arrive + 1) bypass_late++;
+          end else if (!pick.sink) begin
+            heads_undecided++;
+            if (state[fit_pick] == HeadUnknown) heads_behind_sink++;
+          end
+        end
+      end
+    end
+
+    if (cycle >= trace_from && cycle <= trace_to) begin
+      string line;
+      line = $sformatf("decode %0d: %s queued first %b pick %s |", t, !decode_known ? "lost" : predicted ? "predicted" : "open",
+                       queued_first_may, pick == null ? "none" : $sformatf("%0d", pick.id));
+      for (int v = 0; v < NumVcs; v++) line = {line, $sformatf(" vc%0d %s %s", v, state[v].name(), heads[v] == null ? "-" :
+                                               $sformatf("%0d%s", heads[v].id, heads[v].sink ? "s" : ""))};
+      $display("%s", line);
+    end
+
+    // Speculative request with the first VC request
+    foreach (seen[i]) if (seen[i].header.route.cand_valid != '0)
+      check_soft(sa_req[seen[i].in_vc].valid && sa_req[seen[i].in_vc].spec, "head speculative request late",
+                 $sformatf("%s: %s raised its VC request at %0d but no speculative switch request",
+                           vc_text(seen[i].in_vc), head_text(seen[i]), cycle));
+
+    // Out of step, decodes are taken from the requests
+    if (!decode_known)
+      foreach (seen[i]) if (!seen[i].decoded) begin
+        seen[i].decoded = 1;
+        seen[i].decode_at = t;
+        heads_undecided++;
+        if (heads[seen[i].in_vc] == seen[i] && state[seen[i].in_vc] == HeadUnknown) heads_behind_sink++;
+      end
+
+    // A late bypass head the model cannot explain counts against the port
+    if (!predicted)
+      for (int v = 0; v < NumVcs; v++)
+        foreach (vc_q[v][i]) begin
+          Packet q = vc_q[v][i];
+          if (q.sink || !q.bypass || q.head_arrive + 1 != t || q.first_va == cycle) continue;
+          check_soft(0, "bypass VC request late, cause undecided",
+                     $sformatf("%s: %s raised no VC request at %0d, and sink drops ahead of other heads leave the decode at %0d open",
+                               vc_text(v), head_text(q), cycle, t));
+        end
+
+    // A sink flit is dropped only after its head was decoded
+    for (int v = 0; v < NumVcs; v++)
+      foreach (vc_q[v][i]) begin
+        Packet q = vc_q[v][i];
+        if (!q.sink || q.decoded || q.head_arrive < 0 || credits[v] <= q.seq_base) continue;
+        check_soft(!decode_known, "sink head dropped before its decode",
+                   $sformatf("%s: credit for sink %s seen at %0d, before its decode", vc_text(v), head_text(q), cycle));
+        decode_known = 0;
+        q.decoded = 1;
+      end
+
+    // Back in step once no sink head may be waiting for its decode
+    if (!decode_known) begin
+      bit    settled;
+      bit    bypass_may;
+      bit    bypass_sure;
+      bit    queued_may;
+      bit    queued_sure;
+      Packet head;
+      settled = 1;
+      queued_may = 0;
+      queued_sure = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        head_state_e how;
+        how = front_head(v, t, head);
+        if (how != HeadNone && head.sink) settled = 0;
+        if (how == HeadQueued) queued_sure = 1;
+        if (how == HeadUnknown) queued_may = 1;
+      end
+      bypass_may = 0;
+      bypass_sure = 0;
+      for (int v = 0; v < NumVcs; v++)
+        if (heads[v] != null && heads[v].decoded && heads[v].decode_at == t && heads[v].head_arrive + 1 == t) begin
+          bypass_may = heads[v].bypass || state[v] == HeadUnknown;
+          bypass_sure = heads[v].bypass;
+        end
+      if (settled) begin
+        decode_known = 1;
+        queued_first_may[1] = bypass_may && (queued_sure || queued_may);
+        queued_first_may[0] = !bypass_sure || !queued_sure;
+      end
+    end
+  endtask
+
+  // Runs after this cycle's credits and before its read. A tail read in the
+  // arrival cycle also leaves the VC empty for the stage-2 write, and the read
+  // check marks that head.
   task automatic classify_head();
     Packet pkt;
-    int    v;
     pkt = new_head;
     new_head = null;
     if (pkt == null) return;
-    v = pkt.in_vc;
-    case (vc_ahead(v, pkt))
-      0: begin
-        pkt.bypass = 1;
-        pkt.ready_at = cycle + 1;
-        bypass_due[cycle + 1] = pkt;
-        if (!pkt.sink) bypass_heads++;
-      end
-      1: begin
-        mark_bypass_decode(cycle + 1, 2);
-        mark_bypass_decode(cycle + 2, 2);
-      end
-      default: ;
-    endcase
-  endtask
-
-  // A bypass head whose stage-2 cycle was the last cycle
-  task automatic check_bypass(Packet b);
-    int     v;
-    longint stage2;
-    int     verdict;
-    Packet  losers[$];
-
-    v = b.in_vc;
-    stage2 = cycle - 1;
-    verdict = lost_to_bypass(v, stage2 - 1, losers);
-
-    if (b.sink) begin
-      mark_bypass_decode(stage2, (verdict == 0) ? 1 : 2);
-      if (verdict != 0) mark_bypass_decode(stage2 + 1, 2);
-      return;
+    if (vc_ahead(pkt.in_vc, pkt) == 0) begin
+      pkt.bypass = 1;
+      pkt.ready_at = cycle + 1;
+      if (!pkt.sink) bypass_heads++;
     end
-
-    if (va_req[v].valid) begin
-      mark_bypass_decode(stage2, 1);
-      check_soft(sa_req[v].valid && sa_req[v].spec, "bypass speculative request late",
-                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d) raised its VC request but no speculative switch request at %0d",
-                           vc_text(v), b.id, b.head_arrive, cycle));
-      return;
-    end
-
-    if (verdict == 0) begin
-      check_soft(0, "bypass VC request late",
-                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d): expected VC request at %0d, seen none, and no queued head lost the decode to a bypass head at %0d",
-                           vc_text(v), b.id, b.head_arrive, cycle, stage2 - 1));
-      mark_bypass_decode(stage2 + 1, 2);
-      return;
-    end
-
-    // The queued head that lost in the cycle before goes first
-    if (verdict == 1) begin
-      bit first;
-      bit seen;
-      first = 0;
-      seen = 1;
-      foreach (losers[i]) begin
-        if (losers[i].sink) seen = 0;
-        else if (losers[i].first_va == cycle) first = 1;
-      end
-      if (seen)
-        check_soft(first, "queued head not decoded first",
-                   $sformatf("%s: bypass head of packet %0d waited at %0d, but the queued head of packet %0d (vc %0d) raised no VC request at %0d",
-                             vc_text(v), b.id, stage2, losers[0].id, losers[0].in_vc, cycle));
-      bypass_late++;
-    end else begin
-      // A delay the model cannot explain counts against the port until a case shows otherwise
-      bypass_undecided++;
-      check_soft(0, "bypass VC request late, cause undecided",
-                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d): no VC request at %0d, and the model cannot tell whether a queued head lost the decode at %0d",
-                           vc_text(v), b.id, b.head_arrive, cycle, stage2 - 1));
-    end
-    mark_bypass_decode(stage2 + 1, 1);
-    late_due[cycle + 1] = b;
   endtask
 
   // REQUEST CHECKS
@@ -809,23 +986,7 @@ module tb_input_port
       end
     end
 
-    // Stage timing of a head that found its VC empty
-    if (bypass_due.exists(cycle - 1)) begin
-      check_bypass(bypass_due[cycle - 1]);
-      bypass_due.delete(cycle - 1);
-    end
-    if (late_due.exists(cycle)) begin
-      Packet b = late_due[cycle];
-      int    v = b.in_vc;
-      check_soft(va_req[v].valid, "bypass VC request late",
-                 $sformatf("%s: bypass head of packet %0d (on the pins at %0d) lost the decode at %0d: expected VC request at %0d, seen none",
-                           vc_text(v), b.id, b.head_arrive, cycle - 2, cycle));
-      check_soft(sa_req[v].valid && sa_req[v].spec, "bypass speculative request late",
-                 $sformatf("%s: bypass head of packet %0d raised no speculative switch request at %0d",
-                           vc_text(v), b.id, cycle));
-      late_due.delete(cycle);
-    end
-    if (bypass_decode.exists(cycle - 8)) bypass_decode.delete(cycle - 8);
+    step_decode();
 
     for (int v = 0; v < NumVcs; v++) begin
       Packet pkt;
@@ -1004,9 +1165,6 @@ module tb_input_port
 
   // TRACE
 
-  longint trace_from;
-  longint trace_to;
-
   task automatic trace_cycle();
     string line;
     if (cycle < trace_from || cycle > trace_to) return;
@@ -1033,7 +1191,9 @@ module tb_input_port
     randomize_environment();
     bypass_heads = 0;
     bypass_late = 0;
-    bypass_undecided = 0;
+    heads_predicted = 0;
+    heads_undecided = 0;
+    heads_behind_sink = 0;
     peak_fill = 0;
     flits_read = 0;
     flits_sunk = 0;
@@ -1122,10 +1282,13 @@ module tb_input_port
           end
           $display("%s: %0d flits read, %0d sunk, %0d bypass heads, peak fill %0d", test_name, flits_read, flits_sunk,
                    bypass_heads, peak_fill);
-          $display("%s: %0d bypass heads a cycle late behind a queued head, %0d late with the cause not decided",
-                   test_name, bypass_late, bypass_undecided);
+          $display("%s: %0d heads decoded at the predicted cycle, %0d bypass heads among them decoded late",
+                   test_name, heads_predicted, bypass_late);
+          $display("%s: %0d heads with the decode cycle undecided, %0d of them waiting behind a sink drop",
+                   test_name, heads_undecided, heads_behind_sink);
           if (scenario == "full") check(peak_fill >= int'(Cfg.BufDepth) - 4, "the buffer was never nearly full");
           check(flits_read > 0, "no flit was forwarded");
+          check(heads_predicted > 0, "the decode order model predicted no head");
           if (scenario == "sink") check(flits_sunk > 0, "no flit was sunk");
           if (scenario == "timing") check(bypass_heads > 20, "too few heads found their VC empty");
           finish_test();
