@@ -135,8 +135,9 @@ def main():
 
     needed = sorted({t["build"] for t in tests})
     broken = set()
-    per_build_jobs = max(1, (os.cpu_count() or 2) // max(1, len(needed)))
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+    parallel_builds = max(1, min(len(needed), options.jobs))
+    per_build_jobs = max(1, (os.cpu_count() or 2) // parallel_builds)
+    with concurrent.futures.ThreadPoolExecutor(parallel_builds) as pool:
         futures = [pool.submit(build_one, name, builds[name], per_build_jobs)
                    for name in needed]
         for future in futures:

@@ -5,6 +5,9 @@ module sr_crossbar
     parameter  sr_cfg_t     Cfg      = SrCfg3d,
     localparam int unsigned NumPorts = 2 * Cfg.NumDims + 1
 ) (
+    input logic clk_i,  // assertions only
+    input logic rst_ni, // assertions only
+
     input  sr_flit_t     [NumPorts-1:0] in_flit_i,
     input  sr_xbar_sel_t [NumPorts-1:0] sel_i,
     output sr_flit_t     [NumPorts-1:0] out_flit_o
@@ -33,22 +36,29 @@ module sr_crossbar
 
   // ASSERTIONS
 
-  // The crossbar has no clock, so it checks with immediate assertions
 `ifndef SYNTHESIS
-  always_comb begin
-    for (int unsigned o = 0; o < NumPorts; o++) begin
-      if (sel_i[o].valid) begin
-        assert (int'(sel_i[o].in_port) < NumPorts)
-        else $error("crossbar select of output %0d names no input", o);
-      end
-    end
-    for (int unsigned i = 0; i < NumPorts; i++) begin
-      logic [NumPorts-1:0] readers;
-      for (int unsigned o = 0; o < NumPorts; o++) readers[o] = pick[o][i];
-      assert ($countones(readers) <= 1)
-      else $error("input %0d selected by more than one output", i);
-    end
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar o = 0; o < NumPorts; o++) begin : g_select_check
+    SelectNamesInput :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sel_i[o].valid |-> int'(sel_i[o].in_port) < NumPorts);
   end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_reader_check
+    logic [NumPorts-1:0] readers;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_reader
+      assign readers[o] = pick[o][i];
+    end
+
+    OneReaderPerInput :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(readers) <= 1);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`else
+  logic unused_assertion_inputs;
+  assign unused_assertion_inputs = clk_i ^ rst_ni;
 `endif
 
 endmodule

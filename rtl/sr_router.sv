@@ -158,6 +158,8 @@ module sr_router
   sr_crossbar #(
       .Cfg(Cfg)
   ) u_crossbar (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .in_flit_i (in_flit),
       .sel_i     (xbar_sel),
       .out_flit_o(out_flit)
