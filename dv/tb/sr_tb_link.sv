@@ -1,0 +1,155 @@
+module sr_tb_link
+  import sr_pkg::*;
+#(
+    parameter sr_cfg_t Cfg = SrCfg3d
+) (
+    input logic clk_i,
+
+    input  logic         up_a_i,
+    input  sr_flit_t     flit_a_i,
+    input  sr_credit_t   credit_a_i,
+    input  sr_sideband_t sideband_a_i,
+    output sr_flit_t     flit_a_o,
+    output sr_credit_t   credit_a_o,
+    output sr_sideband_t sideband_a_o,
+
+    input  logic         up_b_i,
+    input  sr_flit_t     flit_b_i,
+    input  sr_credit_t   credit_b_i,
+    input  sr_sideband_t sideband_b_i,
+    output sr_flit_t     flit_b_o,
+    output sr_credit_t   credit_b_o,
+    output sr_sideband_t sideband_b_o
+);
+
+  localparam int unsigned Latency = Cfg.LinkLatency;
+  localparam int unsigned PoolSlots = Cfg.BufDepth - NumVcs * Cfg.ReservedPerVc;
+
+  // DELAY LINES
+
+  // Index 0 carries A to B, index 1 carries B to A
+  sr_flit_t     flit_line    [2][Latency];
+  sr_credit_t   credit_line  [2][Latency];
+  sr_sideband_t sideband_line[2][Latency];
+  int unsigned  slot;
+  int unsigned  slot_now;
+  logic         both_up;
+
+  assign both_up  = up_a_i && up_b_i;
+  assign slot_now = slot % Latency;
+
+  // A drop at either end empties the wire, so nothing sent before a link
+  // goes down is delivered after it comes back up.
+  always_ff @(posedge clk_i) begin
+    if (!both_up) begin
+      for (int i = 0; i < int'(Latency); i++)
+        for (int dir = 0; dir < 2; dir++) begin
+          flit_line[dir][i].valid     <= 1'b0;
+          credit_line[dir][i]         <= '0;
+          sideband_line[dir][i].valid <= 1'b0;
+        end
+    end else begin
+      flit_line[0][slot_now]     <= flit_a_i;
+      credit_line[0][slot_now]   <= credit_a_i;
+      sideband_line[0][slot_now] <= sideband_a_i;
+      flit_line[1][slot_now]     <= flit_b_i;
+      credit_line[1][slot_now]   <= credit_b_i;
+      sideband_line[1][slot_now] <= sideband_b_i;
+    end
+    slot <= (slot_now + 1) % Latency;
+  end
+
+  // Delivery only to an end whose own link_up is high
+  always_comb begin
+    flit_b_o     = flit_line[0][slot_now];
+    credit_b_o   = credit_line[0][slot_now];
+    sideband_b_o = sideband_line[0][slot_now];
+    flit_a_o     = flit_line[1][slot_now];
+    credit_a_o   = credit_line[1][slot_now];
+    sideband_a_o = sideband_line[1][slot_now];
+    if (!up_b_i) begin
+      flit_b_o.valid     = 1'b0;
+      credit_b_o         = '0;
+      sideband_b_o.valid = 1'b0;
+    end
+    if (!up_a_i) begin
+      flit_a_o.valid     = 1'b0;
+      credit_a_o         = '0;
+      sideband_a_o.valid = 1'b0;
+    end
+  end
+
+  // CREDIT CHECK AT THE SENDER PINS
+
+  // Flits sent less credits delivered, per VC, as the sender sees them at
+  // its own pins. The sender registers credit_i, so its own count can only be
+  // higher, and a flit that breaks this count breaks the sender's rule too.
+  int unsigned outstanding[2][NumVcs];
+  longint      sent_cycle [2][NumVcs][$];
+  logic        vc_ready   [2][NumVcs];
+  logic        pool_ready [2];
+
+  function automatic int unsigned pool_in_use(int dir);
+    int unsigned sum;
+    sum = 0;
+    for (int v = 0; v < int'(NumVcs); v++)
+      if (outstanding[dir][v] > Cfg.ReservedPerVc) sum += outstanding[dir][v] - Cfg.ReservedPerVc;
+    return sum;
+  endfunction
+
+  function automatic void sender_cycle(int dir, logic up, sr_flit_t flit, sr_credit_t credit);
+    if (!up) begin
+      for (int v = 0; v < int'(NumVcs); v++) begin
+        outstanding[dir][v] = 0;
+        vc_ready[dir][v] = 1'b0;
+        sent_cycle[dir][v].delete();
+      end
+      pool_ready[dir] = 1'b0;
+      return;
+    end
+
+    if (flit.valid) begin
+      int v;
+      v = int'(flit.vc);
+      `SR_CHECK(vc_ready[dir][v], $sformatf("link %m end %s: flit on VC %0d before its credit-init",
+                                             dir == 0 ? "A" : "B", v));
+      `SR_CHECK(outstanding[dir][v] < Cfg.ReservedPerVc ||
+                (pool_ready[dir] && pool_in_use(dir) < PoolSlots),
+                $sformatf("link %m end %s: flit on VC %0d with %0d outstanding, pool %0d of %0d, pool init %0d",
+                          dir == 0 ? "A" : "B", v, outstanding[dir][v], pool_in_use(dir),
+                          PoolSlots, pool_ready[dir]));
+      outstanding[dir][v]++;
+      sent_cycle[dir][v].push_back(sr_tb_pkg::sr_tb_log::cycle);
+      if (outstanding[dir][v] > sr_tb_pkg::sr_tb_log::max_outstanding)
+        sr_tb_pkg::sr_tb_log::max_outstanding = outstanding[dir][v];
+    end
+
+    if (credit.valid) begin
+      int v;
+      v = int'(credit.vc);
+      `SR_CHECK(outstanding[dir][v] > 0,
+                $sformatf("link %m end %s: credit on VC %0d with no flit outstanding",
+                          dir == 0 ? "A" : "B", v));
+      outstanding[dir][v]--;
+      if (sent_cycle[dir][v].size() != 0) begin
+        longint loop;
+        loop = sr_tb_pkg::sr_tb_log::cycle - sent_cycle[dir][v].pop_front();
+        if (sr_tb_pkg::sr_tb_log::loop_min == 0 || loop < sr_tb_pkg::sr_tb_log::loop_min)
+          sr_tb_pkg::sr_tb_log::loop_min = loop;
+        if (loop > sr_tb_pkg::sr_tb_log::loop_max) sr_tb_pkg::sr_tb_log::loop_max = loop;
+      end
+    end
+
+    // Init bits only count while nothing is outstanding on that VC
+    for (int v = 0; v < int'(NumVcs); v++)
+      if (credit.init[v] && outstanding[dir][v] == 0) vc_ready[dir][v] = 1'b1;
+    if (credit.init[NumVcs]) pool_ready[dir] = 1'b1;
+  endfunction
+
+  // Sampled with the wire so that link_up and the pins belong to one cycle
+  always @(posedge clk_i) begin
+    sender_cycle(0, up_a_i, flit_a_i, credit_a_o);
+    sender_cycle(1, up_b_i, flit_b_i, credit_b_o);
+  end
+
+endmodule
