@@ -289,9 +289,9 @@ In the present build the label engine is not yet in place. Each router advertise
 Pipeline and latency
 ====================
 
-A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles.
+A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles. A packet queued behind another in the same VC leaves at the earliest two cycles after that packet's tail, so a VC streaming back-to-back packets loses one cycle per packet.
 
-An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A queued head is at the front of its VC, either behind a tail that has been read (ready at the earliest in the cycle after that read) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
+An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A queued head is at the front of its VC, either behind a tail (ready at the earliest in the cycle that tail is read) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
 
 =====  ==================================================================================
 stage  work
