@@ -257,7 +257,7 @@ The route offers the candidates and the router chooses among them when the head 
 Residual failures
 -----------------
 
-Some source and destination pairs still reach a failure with a single link down, for example a source on an edge row whose ld path along that row is cut. The reference model enumerates them for every single-link fault on the 4x4x4 and 3x3x3x3 meshes (``make test`` target ``route_enum``). The list is kept in the verification notes.
+Some source and destination pairs still reach a failure with a single link down, for example a source on an edge row whose ld path along that row is cut. The reference model enumerates them for every single-link fault on the 4x4x4 and 3x3x3x3 meshes (tests ``route_enum_3d`` and ``route_enum_4d``). The verification notes give the totals and the pattern, and the tests write the full list.
 
 Sideband
 ========

@@ -23,8 +23,12 @@ def run(row):
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    if lines[number - 1].strip() != old:
-        return ident, "stale", f"line {number} of {path} no longer reads as the table says"
+    if number > len(lines) or lines[number - 1].strip() != old:
+        # Edits above the line move it; follow the text when it is still unique
+        matches = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+        if len(matches) != 1:
+            return ident, "stale", f"line {number} of {path} is gone or no longer unique"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + new
     with open(target, "w") as handle:
@@ -49,7 +53,7 @@ def main():
     selected = [r for r in rows if len(sys.argv) < 2 or r["id"] in sys.argv[1:]]
     os.makedirs(WORK, exist_ok=True)
     killed = survived = broken = 0
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         for ident, status, reason in pool.map(run, selected):
             print(f"{ident} {status}: {reason}")

@@ -1,0 +1,85 @@
+============
+Verification
+============
+
+The testbench is written in SystemVerilog classes and runs in Verilator 5.052. The reference model and every test were written from ``doc/interface.rst`` by engineers who did not read the RTL bodies. Where the model and the RTL disagreed, the specification decided which one was changed, and the specification was extended wherever it turned out silent. ``make test`` builds every testbench and runs every test listed in ``dv/tests/*.list``. A test passes only when it prints its pass line, ends with exit status zero and made at least one check. A missing line, a crash, a wall-clock time-out or a fired assertion fails it.
+
+Reference model
+===============
+
+``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port, plane, network, suspect flag and pair of masks, the VC of every hop, and the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
+
+Testbenches
+===========
+
+========================  ==================================================================================================
+testbench                 what it does
+========================  ==================================================================================================
+``tb_route_compute``      compares every field of ``sr_route_compute`` with the model, exhaustively on small meshes
+``tb_route_enum``         model only: all pairs on the fault-free meshes, and every single-link fault
+``tb_input_port``         one network input port against a modeled link partner, allocators and downstream
+``tb_alloc``              the VC and switch allocators together, random and directed
+``tb_mesh``               the 4x4x4 mesh of 64 routers or the 3x3x3x3 mesh of 81, with link partners, NI models and monitors
+========================  ==================================================================================================
+
+The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried, the link VC follows the VC tables, the rewritten route equals the model's route for the next router, and the other header fields are unchanged. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+
+Tests
+=====
+
+================================  =================================================================================================
+test                              purpose
+================================  =================================================================================================
+``route_compute_mesh_3d``         every route input on the fault-free 4x4x4 mesh and under every link and node fault on 3x3x3
+``route_compute_mesh_4d``         the same for 3x3x3x3 and 2x2x2x3
+``route_compute_random_seed*``    random masks and extents
+``route_unsafe_destination_3d``   a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
+``route_enum_3d``, ``_4d``        every pair arrives in the Manhattan distance on fault-free meshes; residual-failure report
+``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
+``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
+``mesh_latency_3d``, ``_4d``      head latency from every input of an interior router, local included, on an idle mesh
+``mesh_streaming``                17-flit packets leave on consecutive cycles
+``mesh_single_vc_stream``         one VC streaming alone, rate against the stated limit
+``uniform_3d_seed*``              4x4x4 uniform random, 9-flit packets, both classes, accepted throughput
+``uniform_4d_seed*``              3x3x3x3 uniform random, both classes, all checks
+``o1_response_drain``             responses keep flowing while an NI holds its request ready low
+``o2_many_to_one``                many sources to one destination in one class
+``o3_back_to_back``               short packets queued behind a blocked head in one VC
+``backpressure``                  random eject ready everywhere at moderate load
+``reset_traffic``                 reset of the whole mesh in mid-traffic, then traffic again
+================================  =================================================================================================
+
+Residual routing failures
+=========================
+
+The enumeration runs the model's walk for every source and destination pair under every single-link fault. On the fault-free meshes every pair arrives on every path in exactly the Manhattan distance. With one link down, some pairs still reach a failure on some path. ``make test TESTS=route_enum_3d`` (and ``_4d``) writes the full list to ``build/reports/residual_failures_3d.txt`` and ``_4d.txt``.
+
+=====  ======================  ==================================  ============================
+build  link faults with pairs  failing pairs                       destination at the down link
+=====  ======================  ==================================  ============================
+3D     36 of 144               2,144                               1,272
+4D     66 of 216               3,348                               2,322
+=====  ======================  ==================================  ============================
+
+In 3D they are the y links of the two z faces and the z links of the top y row. A packet for a node next to a dead y link on a z face arrives in the last plane's dec network beside its destination, and its only deroute would reverse the hop it arrived on. The z links of the top row are the case where the last plane's network has no escape at the edge. No path loops or exceeds the hop bound.
+
+Protocol model
+==============
+
+The label and epoch protocol was model-checked in rumur (``make model``, outside CI). The sizes, results and what each model leaves out are in the specification under "Protocol model". The findings that must become tests once the label engine and the reconfiguration controller exist:
+
+- A link flap seen 12 cycles late at the far end starts four epochs, so a 3-bit epoch cannot be compared. The test is a flap with skewed link-up at both ends, checking that every router reaches the newest epoch.
+- If the far end of a dead link never sees it go down, every router's rounds wait on it. The test bounds far-end detection at the link contract's maximum and checks the 3,000-cycle target.
+- A router whose every link is down becomes stable after diameter rounds with no words.
+- Counting a round on any fresh word, counting a parked head in the drain count, and a missing bypass of the kept neighbor words were each planted in a copy of a model and caught.
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds the one-line faults (deliberate test bugs) for the units whose own tests pass, each applied to a copy and run against the test named in its row by ``make mutants``.
+
+Not yet done
+============
+
+- Coverage, formal proofs (one-hot grants, credit bounds, drain progress) and the layout are not set up.
+- No test cuts a link, bounces a link with packets in the buffers, or changes an epoch, because link-down handling, the label engine and the reconfiguration controller are not built.
