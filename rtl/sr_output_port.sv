@@ -104,7 +104,8 @@ module sr_output_port
     pool_take = 1'b0;
     pool_give = 1'b0;
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      sent[v] = launch && (sel_i.vc == VcWidth'(v));
+      // A VC whose counts were cleared by a drop charges nothing for a grant made before it
+      sent[v] = sel_i.valid && (sel_i.vc == VcWidth'(v)) && ready_q[v];
       credited[v] = credit_valid_q && (credit_vc_q == VcWidth'(v));
       out_d[v] = out_q[v] + count_t'(sent[v]) - count_t'(credited[v]);
       if (sent[v] && !credited[v] && (out_q[v] >= Reserved)) pool_take = 1'b1;
@@ -216,7 +217,7 @@ module sr_output_port
 
     // Checked on the registered counts, independent of the credit output logic
     SentWithCredit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (link_up_i && sent[v]) |-> ready_q[v] &&
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (launch && (sel_i.vc == VcWidth'(v))) |-> ready_q[v] &&
         ((out_q[v] < Reserved) || (pool_ready_q && (pool_used_q < PoolFull))));
 
     AllocOnlyFree :
