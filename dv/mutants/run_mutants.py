@@ -15,6 +15,12 @@ WORK = os.path.join(ROOT, "build", "mutants")
 def run(row):
     ident, path, number, old, new, test = (row["id"], row["file"], int(row["line"]),
                                            row["old"], row["new"], row["test"])
+    if test == "eqy":
+        result = subprocess.run(["bash", "dv/mutants/prove_equivalent.sh", ident],
+                                cwd=ROOT, capture_output=True, text=True)
+        if result.returncode == 0:
+            return ident, "equivalent", "proved equivalent by eqy in both builds"
+        return ident, "survived", "not proved equivalent"
     copy = os.path.join(WORK, ident)
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -57,7 +63,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         for ident, status, reason in pool.map(run, selected):
             print(f"{ident} {status}: {reason}")
-            if status == "killed":
+            if status in ("killed", "equivalent"):
                 killed += 1
             elif status == "survived":
                 survived += 1
