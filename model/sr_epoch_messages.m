@@ -1,0 +1,771 @@
+-- CONSTANTS
+const
+  XS: 2;
+  YS: 2;
+  ZS: 3;
+  NODES: XS * YS * ZS;
+  DIAMETER: XS + YS + ZS - 3;
+  EPOCHS: 16;           -- 4-bit epoch
+  HALF: 8;
+  START_EPOCH: 14;      -- wraps during the run
+  EVENTS: 2;            -- a fault, then the link back up
+  MOVES: 1;             -- head forwards between routers
+  MAX_HEADS: 2;
+  LOG_SIZE: 4;
+  LATE_MAX: 12;         -- far end of a link sees the change this many cycles late
+  SETTLE: 80;           -- cycles from the last event to every router running its epoch
+
+-- TYPES
+type
+  Node: 0..NODES-1;
+  Port: 0..5;           -- x+ x- y+ y- z+ z-
+  Sub: 0..3;            -- xy+ xy- zy+ zy-
+  Epoch: 0..EPOCHS-1;
+  Count: 0..DIAMETER;
+  Heads: 0..MAX_HEADS;
+  Phase: enum { Idle, Labeling, Drain };
+  Labels: array [Sub] of boolean;   -- true when unsafe
+  PortFlags: array [Port] of boolean;
+
+  Word: record
+    epoch: Epoch;
+    unsafe: Labels;
+    count: Count;
+    removed: boolean;
+  end;
+
+  Kept: record
+    unsafe: Labels;
+    count: Count;
+  end;
+
+  Router: record
+    epoch: Epoch;                     -- newest epoch known
+    active: Epoch;                    -- epoch being run
+    phase: Phase;
+    removed: boolean;
+    act: Labels;
+    shadow: Labels;
+    count: Count;
+    fresh: array [Port] of boolean;
+    kept_new: array [Port] of Kept;
+    kept_active: array [Port] of Labels;
+    neighbor_removed: array [Port] of boolean;
+    pending: array [Port] of boolean;
+    link_up: array [Port] of boolean;
+    old_heads: Heads;                 -- drain count
+    new_heads: Heads;
+    parked: boolean;                  -- head whose only port is down
+  end;
+
+  TriggerEntry: record
+    node: Node;
+    port: Port;
+    removal: boolean;
+    up: boolean;
+    epoch: Epoch;
+  end;
+
+  LabelMap: array [Node] of Labels;
+
+  LinkSite: 0..3;
+  Skew: 0..3;
+
+-- STATE
+var
+  router: array [Node] of Router;
+  inbox: array [Node] of array [Port] of Word;    -- read next cycle
+  wire: array [Node] of array [Port] of Word;     -- second slot of a slow direction
+  latency_pattern: 0..1;
+  late_node: Node;                                -- far end of a link change, not yet seen
+  late_port: Port;
+  late_delay: 0..LATE_MAX;                        -- cycles left
+  alive: array [Node] of array [Port] of boolean;
+  trigger_log: array [0..LOG_SIZE-1] of TriggerEntry;
+  log_count: 0..LOG_SIZE;
+  events_left: 0..EVENTS;
+  quiet: 0..SETTLE;                               -- cycles since the last event
+  moves_left: 0..MOVES;
+
+-- MESH
+function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
+function coord_y(n: Node): 0..YS-1; begin return (n / XS) % YS; end;
+function coord_z(n: Node): 0..ZS-1; begin return n / (XS * YS); end;
+
+function has_port(n: Node; p: Port): boolean;
+begin
+  switch p
+    case 0: return coord_x(n) < XS - 1;
+    case 1: return coord_x(n) > 0;
+    case 2: return coord_y(n) < YS - 1;
+    case 3: return coord_y(n) > 0;
+    case 4: return coord_z(n) < ZS - 1;
+    else return coord_z(n) > 0;
+  endswitch;
+end;
+
+function neighbor(n: Node; p: Port): Node;
+begin
+  switch p
+    case 0: return n + 1;
+    case 1: return n - 1;
+    case 2: return n + XS;
+    case 3: return n - XS;
+    case 4: return n + XS * YS;
+    else return n - XS * YS;
+  endswitch;
+end;
+
+function opposite(p: Port): Port;
+begin
+  if p % 2 = 0 then return p + 1; else return p - 1; endif;
+end;
+
+function ld_plus(s: Sub): Port; begin if s < 2 then return 0; else return 4; endif; end;
+function ld_minus(s: Sub): Port; begin if s < 2 then return 1; else return 5; endif; end;
+function hd_port(s: Sub): Port; begin if s % 2 = 0 then return 2; else return 3; endif; end;
+
+function node_at(x: 0..XS-1; y: 0..YS-1; z: 0..ZS-1): Node;
+begin
+  return x + XS * y + XS * YS * z;
+end;
+
+-- faults present before the run: (0,0,1)-(0,0,2) and (0,0,0)-(0,1,0)
+function initially_up(n: Node; p: Port): boolean;
+begin
+  if !has_port(n, p) then return false; endif;
+  if (n = node_at(0, 0, 1) & p = 4) | (n = node_at(0, 0, 2) & p = 5) then return false; endif;
+  if (n = node_at(0, 0, 0) & p = 2) | (n = node_at(0, 1, 0) & p = 3) then return false; endif;
+  return true;
+end;
+
+-- fault events sit around (0,0,1) and (0,1,1) to bound the state space
+function site_node(k: LinkSite): Node;
+begin
+  switch k
+    case 0: return node_at(0, 0, 1);    -- y+ to (0,1,1)
+    case 1: return node_at(0, 0, 1);    -- x+ to (1,0,1)
+    case 2: return node_at(0, 0, 0);    -- z+ to (0,0,1)
+    else return node_at(0, 1, 1);       -- z+ to (0,1,2)
+  endswitch;
+end;
+
+function site_port(k: LinkSite): Port;
+begin
+  switch k
+    case 0: return 2;
+    case 1: return 0;
+    else return 4;
+  endswitch;
+end;
+
+function removal_site(n: Node): boolean;
+begin
+  return n = node_at(0, 0, 1) | n = node_at(0, 1, 1);
+end;
+
+
+-- EPOCH ARITHMETIC
+function distance(a: Epoch; b: Epoch): 0..EPOCHS-1;
+begin
+  return (a + EPOCHS - b) % EPOCHS;
+end;
+
+function newer(a: Epoch; b: Epoch): boolean;
+begin
+  return distance(a, b) > 0 & distance(a, b) < HALF;
+end;
+
+function not_newer(a: Epoch; b: Epoch): boolean;
+begin
+  return a = b | newer(b, a);
+end;
+
+-- PN RULE
+function pn_unsafe(self_removed: boolean; bad: PortFlags; s: Sub): boolean;
+begin
+  return !self_removed & bad[hd_port(s)] & (bad[ld_minus(s)] | bad[ld_plus(s)]);
+end;
+
+-- CENTRAL FIXPOINT
+procedure fixpoint(e: Epoch; var result: LabelMap);
+var
+  up: array [Node] of array [Port] of boolean;
+  gone: array [Node] of boolean;
+  bad: PortFlags;
+  changed: boolean;
+  value: boolean;
+begin
+  for n: Node do
+    gone[n] := false;
+    for p: Port do up[n][p] := initially_up(n, p); endfor;
+  endfor;
+  for i: 0..LOG_SIZE-1 do
+    if i < log_count then
+      if not_newer(trigger_log[i].epoch, e) then
+        if trigger_log[i].removal then
+          gone[trigger_log[i].node] := true;
+        else
+          up[trigger_log[i].node][trigger_log[i].port] := trigger_log[i].up;
+        endif;
+      endif;
+    endif;
+  endfor;
+
+  for n: Node do
+    for s: Sub do result[n][s] := false; endfor;
+  endfor;
+  changed := true;
+  while changed do
+    changed := false;
+    for n: Node do
+      for s: Sub do
+        for p: Port do
+          bad[p] := has_port(n, p) & (!up[n][p] | gone[neighbor(n, p)] | result[neighbor(n, p)][s]);
+        endfor;
+        value := pn_unsafe(gone[n], bad, s);
+        if value != result[n][s] then
+          result[n][s] := value;
+          changed := true;
+        endif;
+      endfor;
+    endfor;
+  endwhile;
+end;
+
+-- ROUTER HELPERS
+function word_of(n: Node): Word;
+var w: Word;
+begin
+  w.epoch := router[n].epoch;
+  w.removed := router[n].removed;
+  if router[n].phase = Idle then
+    w.unsafe := router[n].act;
+    w.count := DIAMETER;
+  else
+    w.unsafe := router[n].shadow;
+    w.count := router[n].count;
+  endif;
+  return w;
+end;
+
+procedure mark_pending(n: Node);
+begin
+  for p: Port do
+    if router[n].link_up[p] then router[n].pending[p] := true; endif;
+  endfor;
+end;
+
+-- recompute own shadow labels from the kept new-epoch words
+function own_labels(n: Node): Labels;
+var
+  bad: PortFlags;
+  result: Labels;
+begin
+  for s: Sub do
+    for p: Port do
+      if !has_port(n, p) then
+        bad[p] := false;
+      elsif !router[n].link_up[p] | router[n].neighbor_removed[p] then
+        bad[p] := true;
+      elsif isundefined(router[n].kept_new[p].count) then
+        bad[p] := false;
+      else
+        bad[p] := router[n].kept_new[p].unsafe[s];
+      endif;
+    endfor;
+    result[s] := pn_unsafe(router[n].removed, bad, s);
+  endfor;
+  return result;
+end;
+
+procedure check_declaration(n: Node);
+var
+  fix: LabelMap;
+  reach: array [Node] of boolean;
+  grew: boolean;
+begin
+  fixpoint(router[n].epoch, fix);
+  assert router[n].shadow = fix[n] "stable labels differ from the PN fixpoint";
+  for p: Port do
+    if router[n].link_up[p] & !router[n].neighbor_removed[p] then
+      assert router[n].kept_new[p].unsafe = fix[neighbor(n, p)] "kept neighbor labels differ from the PN fixpoint";
+    endif;
+  endfor;
+
+  -- routers joined to this one by live links
+  for m: Node do reach[m] := m = n; endfor;
+  grew := true;
+  while grew do
+    grew := false;
+    for m: Node do
+      for p: Port do
+        if reach[m] & has_port(m, p) & router[m].link_up[p] & alive[m][p] & !reach[neighbor(m, p)] then
+          reach[neighbor(m, p)] := true;
+          grew := true;
+        endif;
+      endfor;
+    endfor;
+  endwhile;
+
+  -- every joined router in a shared plane has caught up and settled
+  for m: Node do
+    if reach[m] & (coord_z(m) = coord_z(n) | coord_x(m) = coord_x(n)) then
+      assert not_newer(router[n].epoch, router[m].epoch) "stable while a plane neighbor is still in an older epoch";
+    endif;
+    for s: Sub do
+      if reach[m] & ((s < 2 & coord_z(m) = coord_z(n)) | (s >= 2 & coord_x(m) = coord_x(n))) then
+        if router[m].epoch = router[n].epoch & router[m].phase != Idle then
+          assert router[m].shadow[s] = fix[m][s] "stable while a change is still propagating";
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
+procedure round_check(n: Node);
+var
+  complete: boolean;
+  next: Count;
+begin
+  if router[n].phase = Idle then return; endif;
+  complete := true;
+  next := DIAMETER;
+  if router[n].count < DIAMETER then next := router[n].count + 1; endif;
+  for p: Port do
+    if router[n].link_up[p] then
+      if !router[n].fresh[p] then
+        complete := false;
+      elsif router[n].kept_new[p].count < next then
+        next := router[n].kept_new[p].count + 1;
+      endif;
+    endif;
+  endfor;
+  if !complete then return; endif;
+
+  for p: Port do router[n].fresh[p] := false; endfor;
+  if next != router[n].count then
+    router[n].count := next;
+    mark_pending(n);
+  endif;
+
+  if router[n].count = DIAMETER & router[n].phase = Labeling then
+    check_declaration(n);
+    router[n].phase := Drain;
+    router[n].parked := false;        -- re-routed with the new labels, tagged new
+  endif;
+end;
+
+procedure start_epoch(n: Node; e: Epoch);
+begin
+  assert newer(e, router[n].epoch) "epoch went backward";
+  router[n].epoch := e;
+  router[n].phase := Labeling;
+  router[n].old_heads := router[n].old_heads + router[n].new_heads;
+  router[n].new_heads := 0;
+  router[n].count := 0;
+  for p: Port do
+    router[n].fresh[p] := false;
+    undefine router[n].kept_new[p];
+  endfor;
+  router[n].shadow := own_labels(n);
+  mark_pending(n);
+end;
+
+procedure local_trigger(n: Node; p: Port; removal: boolean);
+begin
+  start_epoch(n, (router[n].epoch + 1) % EPOCHS);
+  assert log_count < LOG_SIZE "trigger log full";
+  trigger_log[log_count].node := n;
+  trigger_log[log_count].port := p;
+  trigger_log[log_count].removal := removal;
+  trigger_log[log_count].up := !removal & router[n].link_up[p];
+  trigger_log[log_count].epoch := router[n].epoch;
+  log_count := log_count + 1;
+end;
+
+procedure observe_link(n: Node; p: Port; park: boolean);
+begin
+  router[n].link_up[p] := alive[n][p];
+  router[n].pending[p] := alive[n][p];
+  router[n].neighbor_removed[p] := false;
+  if !alive[n][p] then
+    undefine router[n].kept_active[p];
+    if park then
+      assert router[n].old_heads + router[n].new_heads > 0;
+      if router[n].new_heads > 0 then
+        router[n].new_heads := router[n].new_heads - 1;
+      else
+        router[n].old_heads := router[n].old_heads - 1;
+      endif;
+      router[n].parked := true;
+    endif;
+  endif;
+  local_trigger(n, p, false);
+  round_check(n);
+end;
+
+procedure receive(n: Node; p: Port);
+var
+  w: Word;
+  previous: Labels;
+  labels: Labels;
+  changed: boolean;
+begin
+  w := inbox[n][p];
+  undefine inbox[n][p];
+  if !router[n].link_up[p] then return; endif;   -- link controller drops it
+
+  assert distance(w.epoch, router[n].epoch) != HALF "epoch too far apart to compare";
+  if newer(w.epoch, router[n].epoch) then
+    start_epoch(n, w.epoch);
+  endif;
+  if w.epoch != router[n].epoch then
+    return;                          -- older word, sender catches up
+  endif;
+
+  changed := w.removed & !router[n].neighbor_removed[p];
+  router[n].neighbor_removed[p] := router[n].neighbor_removed[p] | w.removed;
+
+  if router[n].phase = Idle then
+    assert !changed "removal seen after the epoch ran";
+    assert !isundefined(router[n].kept_active[p][0]) "word on a port that was down when the epoch ran";
+    assert router[n].kept_active[p] = w.unsafe "neighbor labels changed in an epoch already run";
+    return;
+  endif;
+
+  if isundefined(router[n].kept_new[p].count) then
+    for s: Sub do previous[s] := false; endfor;
+  else
+    previous := router[n].kept_new[p].unsafe;
+  endif;
+  changed := changed | previous != w.unsafe;
+  router[n].kept_new[p].unsafe := w.unsafe;
+  router[n].kept_new[p].count := w.count;
+  router[n].fresh[p] := true;
+
+  labels := own_labels(n);
+  changed := changed | labels != router[n].shadow;
+  if changed then
+    assert router[n].phase = Labeling "labels changed after stability was declared";
+    router[n].shadow := labels;
+    router[n].count := 0;
+    for q: Port do router[n].fresh[q] := false; endfor;
+    router[n].fresh[p] := true;
+    mark_pending(n);
+  endif;
+  round_check(n);
+end;
+
+procedure run_epoch(n: Node);
+begin
+  assert !router[n].parked "parked head left at run";
+  router[n].active := router[n].epoch;
+  router[n].act := router[n].shadow;
+  for p: Port do
+    if isundefined(router[n].kept_new[p].count) then
+      undefine router[n].kept_active[p];
+    else
+      router[n].kept_active[p] := router[n].kept_new[p].unsafe;
+    endif;
+  endfor;
+  router[n].phase := Idle;
+  undefine router[n].shadow;
+  undefine router[n].count;
+  undefine router[n].fresh;
+  undefine router[n].kept_new;
+end;
+
+procedure head_arrives(n: Node; tag: Epoch);
+begin
+  if tag = router[n].epoch | newer(tag, router[n].epoch) then
+    router[n].new_heads := router[n].new_heads + 1;
+  elsif router[n].phase = Idle then
+    router[n].new_heads := router[n].new_heads + 1;      -- re-routed locally
+  else
+    router[n].old_heads := router[n].old_heads + 1;
+  endif;
+end;
+
+-- CYCLE
+function slow(n: Node; p: Port): boolean;   -- two-slot direction into n on port p
+begin
+  return latency_pattern = 1 & coord_x(n) = 0 & coord_y(n) = 0;
+end;
+
+function wants_word(n: Node; p: Port): boolean;   -- router n needs a word on port p
+begin
+  return router[n].phase != Idle & router[n].link_up[p] & !router[n].fresh[p];
+end;
+
+procedure send_words();
+var
+  m: Node;
+  q: Port;
+begin
+  for n: Node do
+    for p: Port do
+      if has_port(n, p) then
+        m := neighbor(n, p);
+        q := opposite(p);
+        if router[n].link_up[p] & alive[n][p] &
+           (router[n].pending[p] | (router[m].epoch = router[n].epoch & wants_word(m, q))) then
+          if slow(m, q) then
+            if isundefined(wire[m][q].epoch) then
+              wire[m][q] := word_of(n);
+              router[n].pending[p] := false;
+            endif;
+          elsif isundefined(inbox[m][q].epoch) then
+            inbox[m][q] := word_of(n);
+            router[n].pending[p] := false;
+          endif;
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
+-- the far end sees the change 0, 1, 4 or 12 cycles after the near end
+procedure far_end(k: LinkSite; skew: Skew);
+begin
+  if skew = 0 then
+    observe_link(neighbor(site_node(k), site_port(k)), opposite(site_port(k)), false);
+  else
+    late_node := neighbor(site_node(k), site_port(k));
+    late_port := opposite(site_port(k));
+    switch skew
+      case 1: late_delay := 1;
+      case 2: late_delay := 4;
+      else late_delay := LATE_MAX;
+    endswitch;
+  endif;
+end;
+
+procedure tick();
+begin
+  if !isundefined(late_node) then
+    if late_delay > 1 then
+      late_delay := late_delay - 1;
+    else
+      observe_link(late_node, late_port, false);
+      quiet := 0;
+      undefine late_node;
+      undefine late_port;
+      undefine late_delay;
+    endif;
+  endif;
+
+  for n: Node do
+    for p: Port do
+      if !isundefined(inbox[n][p].epoch) then receive(n, p); endif;
+    endfor;
+  endfor;
+
+  -- an old head in a stable router is allocated within a cycle, as the
+  -- old routing function is deadlock-free
+  for n: Node do
+    if router[n].phase = Labeling & forall p: Port do !router[n].link_up[p] endforall then
+      round_check(n);
+    endif;
+    if router[n].phase = Drain & router[n].old_heads > 0 then
+      router[n].old_heads := router[n].old_heads - 1;
+    endif;
+    if router[n].phase = Drain & router[n].old_heads = 0 then
+      run_epoch(n);
+    endif;
+  endfor;
+  if quiet < SETTLE then quiet := quiet + 1; endif;
+
+  for n: Node do
+    for p: Port do
+      if !isundefined(wire[n][p].epoch) then
+        inbox[n][p] := wire[n][p];
+        undefine wire[n][p];
+      endif;
+    endfor;
+  endfor;
+
+  send_words();
+end;
+
+procedure kill_link(n: Node; p: Port);
+begin
+  alive[n][p] := false;
+  alive[neighbor(n, p)][opposite(p)] := false;
+  undefine inbox[n][p];
+  undefine wire[n][p];
+  undefine inbox[neighbor(n, p)][opposite(p)];
+  undefine wire[neighbor(n, p)][opposite(p)];
+end;
+
+procedure forward_head(n: Node; p: Port; old: boolean);
+var tag: Epoch;
+begin
+  moves_left := moves_left - 1;
+  if old then
+    router[n].old_heads := router[n].old_heads - 1;
+  else
+    router[n].new_heads := router[n].new_heads - 1;
+  endif;
+  if router[n].phase = Drain then tag := router[n].epoch; else tag := router[n].active; endif;
+  head_arrives(neighbor(n, p), tag);
+end;
+
+-- RULES
+-- One firing is one clock cycle of the whole mesh: at most one outside
+-- event, then every router receives, runs and sends.
+rule "quiet cycle"
+  true
+==>
+begin
+  tick();
+end;
+
+ruleset k: LinkSite; skew: Skew; park: boolean do
+  rule "link goes down"
+    events_left = EVENTS & alive[site_node(k)][site_port(k)] & isundefined(late_node) &
+    router[site_node(k)].link_up[site_port(k)] &
+    router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))] &
+    (park -> router[site_node(k)].old_heads + router[site_node(k)].new_heads > 0)
+  ==>
+  begin
+    events_left := events_left - 1;
+    quiet := 0;
+    kill_link(site_node(k), site_port(k));
+    observe_link(site_node(k), site_port(k), park);
+    far_end(k, skew);
+    tick();
+  end;
+
+  rule "link comes up"
+    events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] & isundefined(late_node) & !park &
+    !router[site_node(k)].link_up[site_port(k)] &
+    !router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))]
+  ==>
+  begin
+    events_left := events_left - 1;
+    quiet := 0;
+    alive[site_node(k)][site_port(k)] := true;
+    alive[neighbor(site_node(k), site_port(k))][opposite(site_port(k))] := true;
+    observe_link(site_node(k), site_port(k), false);
+    far_end(k, skew);
+    tick();
+  end;
+endruleset;
+
+ruleset n: Node do
+  rule "node removal"
+    events_left = EVENTS & removal_site(n) & !router[n].removed
+  ==>
+  begin
+    events_left := events_left - 1;
+    quiet := 0;
+    router[n].removed := true;
+    local_trigger(n, 0, true);
+    tick();
+  end;
+
+  rule "old head leaves"
+    router[n].old_heads > 0 & router[n].phase = Labeling
+  ==>
+  begin
+    router[n].old_heads := router[n].old_heads - 1;
+    tick();
+  end;
+endruleset;
+
+rule "adjacent nodes removed in one cycle"
+  events_left = EVENTS & !router[node_at(0, 0, 1)].removed & !router[node_at(0, 1, 1)].removed
+==>
+begin
+  events_left := events_left - 1;
+    quiet := 0;
+  router[node_at(0, 0, 1)].removed := true;
+  local_trigger(node_at(0, 0, 1), 0, true);
+  router[node_at(0, 1, 1)].removed := true;
+  local_trigger(node_at(0, 1, 1), 0, true);
+  tick();
+end;
+
+ruleset n: Node; p: Port; old: boolean do
+  rule "head forwarded"
+    moves_left > 0 & has_port(n, p) &
+    (old -> router[n].old_heads > 0) & (!old -> router[n].new_heads > 0) &
+    router[n].link_up[p] & alive[n][p] & router[neighbor(n, p)].link_up[opposite(p)] &
+    router[neighbor(n, p)].old_heads + router[neighbor(n, p)].new_heads < MAX_HEADS
+  ==>
+  begin
+    forward_head(n, p, old);
+    tick();
+  end;
+endruleset;
+
+-- START
+ruleset pattern: 0..1 do
+startstate
+var fix: LabelMap;
+begin
+  latency_pattern := pattern;
+  undefine wire;
+  undefine late_node;
+  undefine late_port;
+  undefine late_delay;
+  events_left := EVENTS;
+  quiet := SETTLE;
+  moves_left := MOVES;
+  log_count := 0;
+  undefine trigger_log;
+  undefine inbox;
+  fixpoint(START_EPOCH, fix);
+  for n: Node do
+    for p: Port do
+      alive[n][p] := initially_up(n, p);
+    endfor;
+  endfor;
+  for n: Node do
+    router[n].epoch := START_EPOCH;
+    router[n].active := START_EPOCH;
+    router[n].phase := Idle;
+    router[n].removed := false;
+    router[n].act := fix[n];
+    undefine router[n].shadow;
+    undefine router[n].count;
+    undefine router[n].fresh;
+    undefine router[n].kept_new;
+    for p: Port do
+      router[n].link_up[p] := alive[n][p];
+      router[n].pending[p] := false;
+      router[n].neighbor_removed[p] := false;
+      if alive[n][p] then
+        router[n].kept_active[p] := fix[neighbor(n, p)];
+      else
+        undefine router[n].kept_active[p];
+      endif;
+    endfor;
+    router[n].old_heads := 0;
+    router[n].new_heads := 0;
+    router[n].parked := false;
+  endfor;
+  router[node_at(0, 0, 1)].new_heads := 1;
+  router[node_at(0, 1, 1)].new_heads := 1;
+end;
+endruleset;
+
+-- PROPERTIES
+invariant "no old-epoch head after the epoch ran"
+  forall n: Node do
+    router[n].phase = Idle -> (router[n].old_heads = 0 & !router[n].parked)
+  endforall;
+
+invariant "epochs stay comparable"
+  forall a: Node do forall b: Node do
+    distance(router[a].epoch, router[b].epoch) != HALF &
+    not_newer(router[a].active, router[a].epoch)
+  endforall endforall;
+
+invariant "every router runs the newest epoch within SETTLE cycles"
+  quiet = SETTLE ->
+  forall a: Node do
+    router[a].phase = Idle & router[a].old_heads = 0 &
+    forall b: Node do router[b].active = router[a].active endforall
+  endforall;
