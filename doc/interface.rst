@@ -144,6 +144,8 @@ Each input buffer holds 32 flits shared by the port's four VCs. Both ends apply 
 
 One VC can therefore hold 26 slots. The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. Several VCs streaming together use the whole buffer and keep the link at one flit per cycle. A single VC streaming alone without end is limited to 26 flits per 28 cycles. The buffer size and the reservation are fixed by the requirements, so this limit is stated here rather than designed out.
 
+The pool is shared by both classes. When one class is blocked at a node, its worms can fill the pool of every link into that node, and each VC of the other class is then left with its two reserved slots. That class keeps moving at no less than two flits per VC per credit loop, which is the guarantee the two classes give each other. Because each class also ejects one packet at a time, one slow worm can set the delivery rate of its class at a node for as long as it lasts.
+
 A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot.
 
 Credit-init
