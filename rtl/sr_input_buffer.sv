@@ -109,6 +109,19 @@ module sr_input_buffer
     end
   end
 
+  // STAGE 4 GRANT
+
+  logic [VcWidth-1:0] read_vc;
+  logic [ NumVcs-1:0] read;
+
+  assign read_vc = st_grant_i.vc;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      read[v] = st_grant_i.valid && (read_vc == VcWidth'(v));
+    end
+  end
+
   // Lowest free slot
   slot_t write_slot;
 
@@ -124,6 +137,11 @@ module sr_input_buffer
   logic       [     NumVcs-1:0] vc_idle;
   logic       [     NumVcs-1:0] vc_sink;
   logic       [     NumVcs-1:0] front_ready;
+  logic       [     NumVcs-1:0] tail_read;
+  logic       [     NumVcs-1:0] behind_tail;  // head queued behind the tail read now
+  logic       [     NumVcs-1:0] behind_in_stage;  // and still in the input register
+  logic                         header_from_stage;
+  slot_t      [     NumVcs-1:0] queued_slot;
   logic                         bypass_ready;
   logic                         use_front;
   logic                         decode_valid;
@@ -136,9 +154,19 @@ module sr_input_buffer
   logic                         favor_front_q;  // bypass won over a waiting front last cycle
   logic                         toggle_q;
 
+  // A head queued behind a tail is decoded in the cycle that tail is read, from the
+  // header array at the tail's next pointer, or from the input register when it has
+  // not been written yet. The tail still reads the old packet's VC state in this
+  // cycle, and the decode overwrites it only at the clock edge.
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
+      tail_read[v] = read[v] && front_ctrl[v].tail;
+      behind_tail[v] = tail_read[v] && (unread_q[v] > CountWidth'(1));
+      behind_in_stage[v] = tail_read[v] && (unread_q[v] == CountWidth'(1)) && incoming[v] &&
+          stage_q.head;
       front_ready[v] = vc_idle[v] && (unread_q[v] != '0) && front_ctrl[v].head;
+      if (behind_tail[v] || behind_in_stage[v]) front_ready[v] = 1'b1;
+      queued_slot[v] = vc_idle[v] ? front_q[v] : front_next[v];
     end
   end
 
@@ -154,11 +182,12 @@ module sr_input_buffer
 
   // An empty VC decodes its head straight from the input register. A queued head that
   // lost to such a bypass decodes first in the next cycle, so it cannot be starved.
-  assign use_front    = (|front_ready) && (!bypass_ready || favor_front_q);
+  assign use_front = (|front_ready) && (!bypass_ready || favor_front_q);
   assign decode_valid = use_front || bypass_ready;
-  assign decode_vc    = use_front ? front_vc : stage_q.vc;
-  assign header       = sr_header_t'(use_front ? front_header : stage_q.data[HeaderWidth-1:0]);
-  assign pref         = header.route.equal && (&header.route.cand_valid) && toggle_q;
+  assign decode_vc = use_front ? front_vc : stage_q.vc;
+  assign header_from_stage = !use_front || behind_in_stage[front_vc];
+  assign header = sr_header_t'(header_from_stage ? stage_q.data[HeaderWidth-1:0] : front_header);
+  assign pref = header.route.equal && (&header.route.cand_valid) && toggle_q;
 
   // The rest of the header crosses the router in the data RAM
   logic unused_header;
@@ -236,7 +265,6 @@ module sr_input_buffer
 
   // VC CONTROL
 
-  logic      [NumVcs-1:0]               read;
   logic      [NumVcs-1:0]               drop;
   logic      [NumVcs-1:0][ VcWidth-1:0] out_vc;
   sr_route_t [NumVcs-1:0]               out_route;
@@ -273,21 +301,13 @@ module sr_input_buffer
 
   // STAGE 4 READ AND HEADER REWRITE
 
-  logic       [      VcWidth-1:0] read_vc;
   slot_t                          read_slot;
   ctrl_t                          read_ctrl;
   logic       [FlitDataWidth-1:0] read_data;
   sr_header_t                     read_header;
 
-  assign read_vc   = st_grant_i.vc;
   assign read_slot = front_q[read_vc];
   assign read_ctrl = ctrl_q[read_slot];
-
-  always_comb begin
-    for (int unsigned v = 0; v < NumVcs; v++) begin
-      read[v] = st_grant_i.valid && (read_vc == VcWidth'(v));
-    end
-  end
 
   // An ejected head keeps the route of this router
   always_comb begin
@@ -327,7 +347,7 @@ module sr_input_buffer
       .write_i     (stage_q.valid),
       .write_addr_i(write_slot),
       .write_data_i(stage_q.data[HeaderWidth-1:0]),
-      .read_addr_i (front_q[front_vc]),
+      .read_addr_i (queued_slot[front_vc]),
       .read_data_o (front_header)
   );
 
@@ -477,6 +497,15 @@ module sr_input_buffer
 
     AdvanceHasFlit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) advance[v] |-> unread_q[v] != '0);
+
+    // Packets follow each other whole, so the flit behind a tail opens the next one
+    BehindTailIsHead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        behind_tail[v] |-> ctrl_q[front_next[v]].head);
+
+    IncomingBehindTailIsHead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tail_read[v] && unread_q[v] == CountWidth'(1) && incoming[v] |-> stage_q.head);
 
     ReleaseHasFlit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) released[v] |-> held_q[v] != '0);

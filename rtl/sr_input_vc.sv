@@ -127,6 +127,8 @@ module sr_input_vc
 
   // STATE
 
+  // A head queued behind a tail is decoded in the cycle that tail is read, so a decode
+  // also ends the packet in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= VcIdle;
@@ -186,7 +188,8 @@ module sr_input_vc
   // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   DecodeWhenIdle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_i |-> state_q == VcIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decode_i |-> state_q == VcIdle || (read_i && front_tail_i));
 
   GrantWhenWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) va_grant_i.valid |-> state_q == VcWait);
