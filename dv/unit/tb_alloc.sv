@@ -123,6 +123,22 @@ module tb_alloc
   int          port_free;
   sr_port_t    held_out;
 
+  // Speculative-eligibility roles: a stalled worm holds one output VC of spec_out,
+  // a head waits for that VC and heads from another input port take a free one
+  int          spec_out;
+  int          holder_port;
+  int          holder_vc;
+  int          blocked_port;
+  int          blocked_vc;
+  int          free_port;
+  int          free_vc;
+  logic [VcWidth-1:0]  held_out_vc;
+  logic [VcWidth-1:0]  free_out_vc;
+  logic [AgeWidth-1:0] free_age;
+  longint      release_at;
+  int unsigned spec_alone;
+  int unsigned spec_contested[2];  // ineligible rival on a lower, higher input port
+
   // HELPERS
 
   function automatic bit vc_exists(int p, int v);
@@ -306,6 +322,46 @@ module tb_alloc
       return 1;
     return 0;
   endfunction
+
+  // Request that takes part in switch arbitration for its output port
+  function automatic bit competes(sr_sa_req_t r);
+    if (!r.valid || !last.credit[r.port][r.vc]) return 0;
+    return !r.spec || last.free_[r.port][r.vc];
+  endfunction
+
+  // A speculative head that won its output VC must keep the switch when its
+  // input port has no other request and every rival for the output is ineligible
+  task automatic check_spec_eligible();
+    for (int p = 0; p < NumPorts; p++)
+      for (int v = 0; v < NumVcs; v++) begin
+        sr_sa_req_t r;
+        bit alone;
+        bit below;
+        bit above;
+        r = last.sa_req[p][v];
+        if (!r.spec || !competes(r) || !last.win[p][v].valid || last.win[p][v].port != r.port) continue;
+        alone = 1;
+        below = 0;
+        above = 0;
+        for (int q = 0; q < NumPorts; q++)
+          for (int u = 0; u < NumVcs; u++) begin
+            sr_sa_req_t s;
+            s = last.sa_req[q][u];
+            if (!s.valid || (q == p && u == v)) continue;
+            if (q == p || (s.port == r.port && competes(s))) alone = 0;
+            else if (s.port == r.port && q < p) below = 1;
+            else if (s.port == r.port) above = 1;
+          end
+        if (!alone) continue;
+
+        spec_alone++;
+        if (below) spec_contested[0]++;
+        if (above) spec_contested[1]++;
+        check(st_grant[p].valid && st_grant[p].vc == 2'(v) && st_grant[p].port == r.port,
+              $sformatf("%s: speculative head won output port %0d vc %0d and lost the switch to ineligible heads (crossbar select valid %0d from input port %0d)",
+                        ivc_text(p, v), r.port, r.vc, xbar_sel[r.port].valid, xbar_sel[r.port].in_port));
+      end
+  endtask
 
   task automatic check_sa();
     int granted_in[NumPorts];
@@ -518,7 +574,10 @@ module tb_alloc
       for (int v = 0; v < NumVcs; v++) begin
         if (!vc_exists(p, v)) continue;
         case (ivc[p][v].state)
-          VcIdle: if (scenario != "saturated" && scenario != "fair" && cycle < end_cycle && chance(new_pct)) random_packet(p, v);
+          VcIdle:
+          if (scenario != "saturated" && scenario != "fair" && scenario != "spec_eligible" && cycle < end_cycle &&
+              chance(new_pct))
+            random_packet(p, v);
           VcWaiting: if (!ivc[p][v].age_fixed && ivc[p][v].age != AgeMax) ivc[p][v].age++;
           default: ;
         endcase
@@ -581,6 +640,80 @@ module tb_alloc
         end
   endtask
 
+  // Input VC of the given class on an input port, the local port has one per class
+  function automatic int class_vc(int p, logic cls);
+    return (p == 0) ? int'({cls, 1'b0}) : int'({cls, 1'(urange(0, 1))});
+  endfunction
+
+  function automatic void start_free_head();
+    start_packet(free_port, free_vc, urange(1, 3), 1, sr_port_t'(spec_out), free_out_vc, '0, '0, 0, 0, free_age, 1);
+    ivc[free_port][free_vc].arrived = ivc[free_port][free_vc].length;
+  endfunction
+
+  // The VC allocator ignores an input VC in the cycle after its grant, so a new
+  // head starts on an input VC one cycle after the previous head was granted.
+  task automatic spec_eligible_control();
+    if (spec_out < 0 || (ivc[holder_port][holder_vc].state == VcIdle && ivc[blocked_port][blocked_vc].state == VcIdle &&
+                         ivc[free_port][free_vc].state == VcIdle)) begin
+      sr_port_t ports[$];
+      logic [AgeWidth-1:0] blocked_age;
+      if (cycle >= end_cycle) return;
+      for (int p = 0; p < NumPorts; p++)
+        for (int v = 0; v < NumVcs; v++) if (va_grant[p][v].valid) return;
+      spec_out = urange(1, NumPorts - 1);
+      for (int q = 0; q < NumPorts; q++) if (q != spec_out) ports.push_back(sr_port_t'(q));
+      ports.shuffle();
+      holder_port = ports[0];
+      blocked_port = ports[1];
+      free_port = ports[2];
+
+      // Alternate which head sits on the lower input port so the round-robin order flips
+      if ((blocked_port < free_port) != rounds[0]) begin
+        blocked_port = ports[2];
+        free_port = ports[1];
+      end
+
+      held_out_vc = 2'(urange(0, NumVcs - 1));
+      free_out_vc = 2'((int'(held_out_vc) + urange(1, NumVcs - 1)) % NumVcs);
+      holder_vc = class_vc(holder_port, held_out_vc[1]);
+      blocked_vc = class_vc(blocked_port, held_out_vc[1]);
+      free_vc = class_vc(free_port, free_out_vc[1]);
+      case (urange(0, 2))
+        0: begin
+          blocked_age = AgeMax;
+          free_age = 4'(urange(0, 7));
+        end
+        1: begin
+          blocked_age = 4'(urange(0, 15));
+          free_age = blocked_age;
+        end
+        default: begin
+          blocked_age = 4'(urange(0, 7));
+          free_age = AgeMax;
+        end
+      endcase
+
+      // Worm whose head left earlier and whose body has not arrived yet
+      start_packet(holder_port, holder_vc, urange(2, 6), 1, sr_port_t'(spec_out), held_out_vc, '0, '0, 0, 0, 4'd0, 1);
+      ivc[holder_port][holder_vc].state = VcActive;
+      ivc[holder_port][holder_vc].out_port = sr_port_t'(spec_out);
+      ivc[holder_port][holder_vc].out_vc = held_out_vc;
+      ivc[holder_port][holder_vc].granted = 1;
+      busy[spec_out][held_out_vc] = 1;
+
+      start_packet(blocked_port, blocked_vc, urange(1, 3), 1, sr_port_t'(spec_out), held_out_vc, '0, '0, 0, 0,
+                   blocked_age, 1);
+      ivc[blocked_port][blocked_vc].arrived = ivc[blocked_port][blocked_vc].length;
+      start_free_head();
+      release_at = cycle + urange(20, 60);
+      rounds++;
+    end else if (cycle < release_at) begin
+      if (ivc[free_port][free_vc].state == VcIdle && !va_grant[free_port][free_vc].valid) start_free_head();
+    end else if (cycle == release_at) begin
+      ivc[holder_port][holder_vc].arrived = ivc[holder_port][holder_vc].length;
+    end
+  endtask
+
   // SETUP AND RESET
 
   task automatic setup_scenario();
@@ -594,6 +727,7 @@ module tb_alloc
     end_cycle = 8000;
     reset_at = 0;
     port_body = -1;
+    spec_out = -1;
     case (scenario)
       "random": reset_at = urange(2000, 4000);
       "busy": begin
@@ -609,12 +743,16 @@ module tb_alloc
         arrive_pct = 100;
         return_pct = 100;
       end
+      "spec_eligible": begin
+        arrive_pct = 0;
+        return_pct = 100;
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     for (int o = 0; o < NumPorts; o++)
       for (int w = 0; w < NumVcs; w++) begin
         depth[o][w] = (o == 0) ? Cfg.EjectDepth : urange(1, 8);
-        if (scenario == "saturated" || scenario == "fair") depth[o][w] = 30;
+        if (scenario == "saturated" || scenario == "fair" || scenario == "spec_eligible") depth[o][w] = 30;
       end
     $display("%s: scenario %s new %0d%% arrive %0d%% return %0d%% max length %0d",
              test_name, scenario, new_pct, arrive_pct, return_pct, max_length);
@@ -683,6 +821,8 @@ module tb_alloc
     rounds = 0;
     port_head = -1;
     port_free = -1;
+    spec_alone = 0;
+    spec_contested = '{0, 0};
 
     @(negedge clk_i);
     apply_reset(urange(2, 5));
@@ -695,10 +835,12 @@ module tb_alloc
         check_va();
         check_sa();
         check_saturated();
+        check_spec_eligible();
       end
       apply_results();
       if (scenario == "saturated") saturated_control();
       if (scenario == "fair") fair_control();
+      if (scenario == "spec_eligible") spec_eligible_control();
       drive_outputs_model();
       drive_requests();
       #1;
@@ -728,6 +870,11 @@ module tb_alloc
           $display("%s: saturated-head rounds %0d, body requests %0d, won %0d", test_name, rounds, body_requests, body_wins);
           check(rounds >= 5 && body_requests > 100, "too few saturated-head rounds");
         end
+        $display("%s: %0d won speculative heads without an eligible rival, %0d against a rival on a lower input port, %0d on a higher one",
+                 test_name, spec_alone, spec_contested[0], spec_contested[1]);
+        if (scenario == "spec_eligible")
+          check(rounds >= 50 && spec_contested[0] >= 100 && spec_contested[1] >= 100,
+                "too few speculative heads against an ineligible rival");
         finish_test();
       end
       if (cycle > end_cycle + 5000) fail("requests did not drain");
