@@ -153,7 +153,7 @@ package sr_tb_pkg;
     int unsigned gen_flits_max;
     int unsigned gen_ordered_pct;
     int unsigned gen_class_mask;                  // bit c: class c is generated
-    int unsigned gen_queue_cap;
+    int unsigned gen_queue_cap;                   // packets per source queue, 0 for no cap
     int          gen_hotspot;                     // destination of every packet, -1 uniform
 
     // Statistics
@@ -163,6 +163,7 @@ package sr_tb_pkg;
     longint window_start;
     longint window_end;
     longint window_flits;
+    longint window_offered;
     longint delivered_packets;
     longint latency_sum;
     longint latency_max;
@@ -310,19 +311,23 @@ package sr_tb_pkg;
       return dst;
     endfunction
 
-    // Called once per cycle before the injection step
+    // Called once per cycle before the injection step. Every node and class
+    // draws a packet on its own, so gen_load is split evenly over the classes.
     function void generate_traffic();
+      int unsigned classes;
       if (!gen_enable) return;
+      classes = (gen_class_mask == 3) ? 2 : 1;
       for (int unsigned n = 0; n < num_nodes; n++) begin
-        int unsigned flits;
-        int unsigned msg_class;
         if (gen_hotspot == int'(n)) continue;
-        flits = $urandom_range(gen_flits_max, gen_flits_min);
-        if (gen_load < 2.0 && real'($urandom_range(1_000_000)) / 1.0e6 >= gen_load / real'(flits))
-          continue;
-        msg_class = (gen_class_mask == 3) ? $urandom_range(1) : (gen_class_mask == 2);
-        if (source_queue[n * 2 + msg_class].size() >= gen_queue_cap) continue;
-        void'(add_packet(n, random_dst(n), msg_class, flits, $urandom_range(99) < gen_ordered_pct));
+        for (int unsigned c = 0; c < 2; c++) begin
+          int unsigned flits;
+          if (!gen_class_mask[c]) continue;
+          flits = $urandom_range(gen_flits_max, gen_flits_min);
+          if (real'($urandom_range(1_000_000)) / 1.0e6 >= gen_load / real'(classes * flits)) continue;
+          if (gen_queue_cap != 0 && source_queue[n * 2 + c].size() >= gen_queue_cap) continue;
+          if (cycle >= window_start && cycle < window_end) window_offered += flits;
+          void'(add_packet(n, random_dst(n), c, flits, $urandom_range(99) < gen_ordered_pct));
+        end
       end
     endfunction
 

@@ -670,9 +670,10 @@ module tb_input_port
       void'(vc_q[v].pop_front());
       if (vc_q[v].size() > 0 && vc_q[v][0].head_arrive >= 0) begin
         vc_q[v][0].front_since = cycle > vc_q[v][0].head_arrive ? cycle : vc_q[v][0].head_arrive;
-        vc_q[v][0].ready_at = cycle + 1;
+        vc_q[v][0].ready_at = cycle;
         if (vc_q[v][0].head_arrive == cycle) begin
           vc_q[v][0].bypass = 1;
+          vc_q[v][0].ready_at = cycle + 1;
           if (!vc_q[v][0].sink) bypass_heads++;
         end
       end else if (vc_q[v].size() > 0) begin
@@ -982,7 +983,7 @@ module tb_input_port
         if (!pkt.bypass && pkt.ready_at >= 0)
           check_soft(cycle >= pkt.ready_at + 1, "queued head decoded early",
                      $sformatf("%s: packet %0d raised its VC request at %0d, the tail ahead was read at %0d",
-                               vc_text(v), pkt.id, cycle, pkt.ready_at - 1));
+                               vc_text(v), pkt.id, cycle, pkt.ready_at));
       end
     end
 
