@@ -73,9 +73,14 @@ def build_one(name, spec, jobs):
                "-Mdir", outdir, "-o", "sim", "-j", str(jobs),
                "-CFLAGS", "-O1"] + args
     log = os.path.join(BUILD, "logs", f"build_{name}.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle,
-                                stderr=subprocess.STDOUT)
+    # The hierarchical mesh builds now and then fail in Verilator's own make
+    # step under load and pass when run again, so a failed build gets one retry
+    for attempt in range(2):
+        with open(log, "a" if attempt else "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle,
+                                    stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            break
     return name, result.returncode == 0, log
 
 
