@@ -20,7 +20,7 @@ First review
      - Both classes leave through one local output register. A request waiting there for the NI blocks the responses behind it, and two NIs that wait on each other's responses deadlock.
      - serious
      - One valid and ready channel per class in each direction, a per-class eject queue, and allocation that checks each class's space.
-     - ``o1_response_drain``
+     - ``o1_response_drain``. It is a known issue: its check asks for every response to be delivered during the hold, which is faster than the two flits per VC per credit loop that the shared pool guarantees.
    * - O2
      - Two request packets to one node take local VC0 and VC1, and their flits interleave on an interface that names only the class.
      - serious
@@ -30,7 +30,7 @@ First review
      - The head of packet B enters a VC while packet A's flits are still queued and overwrites A's header register, so A is misrouted.
      - serious
      - A head is decoded and its header register loaded only at the front of its VC, with a bypass for an empty VC.
-     - ``ip3d_x_o3_seed4``, ``ip3d_y_o3_seed12``, ``o3_back_to_back``
+     - ``ip3d_x_queued_seed1``, ``ip3d_y_queued_seed2``, ``ip4d_w_queued_seed6``, ``o3_back_to_back``
    * - O4
      - A waiting head's age saturates, and its speculative request beats the body flits of the worm that holds the VC it waits for. Neither moves.
      - serious
@@ -40,7 +40,7 @@ First review
      - One VC streaming alone gets 26 slots against the 28-cycle credit loop, so 26/28 of the link rate.
      - minor
      - None. The buffer size and the reservation are fixed by the requirements, and the specification states the limit.
-     - ``mesh_single_vc_stream``
+     - ``mesh_single_vc_stream`` measures 0.919 flits per cycle with back-to-back 17-flit packets, because the idle cycle before each queued head adds to the credit stall. It is listed as a known issue.
    * - L1
      - A head whose only candidate port went down waits for the next epoch, while the router waits for that head to drain before it runs the next epoch.
      - serious
@@ -65,17 +65,17 @@ First review
      - The far end's link comes up 8 cycles later, the single credit-init is lost, and the port never gets credits.
      - serious
      - Credit-init is absolute, repeated until the first flit, and taken only while waiting.
-     - ``ip3d_x_link_seed7``, ``ip3d_y_link_seed15`` for the receiver. The link flap test with skewed edges is not yet built.
+     - ``ip3d_y_link_seed4`` for the receiver (late link-up and idle drops). The link flap test with skewed edges at both ends is not yet built.
    * - B1
      - Computing the next-hop route after the grant takes about 28 logic levels in stage 4.
      - serious
      - Next-hop routes for both candidates are computed during stage 3 and only selected in stage 4.
-     - ``make synth``
+     - ``make synth``: worst setup slack +188 ps at the slow corner before placement.
    * - B2
      - Age-aware speculative allocation with pairwise age compares and counter updates in the grant cycle takes about 30 levels.
      - serious
      - Age becomes a priority mask in front of one round-robin arbiter, and counters update from the registered grant.
-     - ``make synth``
+     - ``make synth``: the allocators are not on the worst paths.
    * - B3
      - A head injected at the local port took 5 cycles.
      - serious
@@ -108,7 +108,7 @@ Second review
      - Two neighbors each hold a request for their own NI in the buffer of their shared link. The link bounces. Credits for the whole port come back only when the buffer is empty, so each side's response waits for the other side's request to leave, and both hang with the link up.
      - serious
      - Credit-init is given per VC and for the pool. A VC's reserved slots are initialized once its own old flits have left, and the pool once no VC holds more than two flits.
-     - ``ip3d_x_link_seed7`` checks the per-VC init bits. The link-bounce deadlock test needs link-down handling and is not yet built.
+     - ``ip3d_y_link_seed4`` checks the per-VC and pool init bits. The link-bounce test of the case itself needs link-down handling and is not yet built.
    * - S2
      - Ordered packets already in flight when the epoch-change indication rises can be overtaken by a later packet on a new path, and the NI's wait for acknowledgements does not cover them.
      - serious

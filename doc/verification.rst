@@ -49,6 +49,22 @@ test                              purpose
 ``reset_traffic``                 reset of the whole mesh in mid-traffic, then traffic again
 ================================  =================================================================================================
 
+Throughput
+==========
+
+Each uniform test runs one fixed seed over a sweep of offered loads (0.20 to 0.70 flits per node per cycle, both classes equally, Bernoulli packet injection with unbounded source queues). Every point has a 1,000-cycle warm-up, a measurement window of 2,000 cycles in 3D and 1,500 in 4D, and a full drain with every check on. Accepted throughput is the highest accepted rate of the sweep, because past saturation a wormhole network with a shared pool accepts less than at its peak.
+
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    0.70
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+3D seed 21             0.196   0.298   0.396   0.356   0.342   0.312   0.346   0.322
+3D seed 22             0.202   0.299   0.407   0.353   0.332   0.308   0.289   0.360
+4D seed 31             0.198   0.300   0.398   0.451   0.501   0.534   0.527   0.482
+4D seed 32             0.200   0.302   0.403   0.458   0.506   0.496   0.535   0.394
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+
+The 3D figures are fractions of the bisection bound of 1 flit per node per cycle, and the 4D figures are flits per node per cycle. The 3D target of 0.60 is missed.
+
 Residual routing failures
 =========================
 

@@ -56,15 +56,16 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, and for `make 
 |---|---|---|---|
 | head latency port to port, idle mesh | 4 cycles | 4 cycles from every input of an interior router, local included, 3D and 4D | `make test` (`mesh_latency_3d`, `mesh_latency_4d`) |
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
-| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | THROUGHPUT_FIGURE | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
+| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.397 (seed 21) and 0.407 (seed 22) of the bound, at an offered load of 0.40 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
 | one VC streaming alone | stated limit 26 flits per 28 cycles | 0.919 flits per cycle with back-to-back 17-flit packets | `make test` (`mesh_single_vc_stream`) |
+| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.534 and 0.535 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +188 ps at the slow corner, hold +1 ps at the fast corner, 239,856 cells | `make synth` |
 
 The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. Layout (`make pnr`) is not set up.
 
 ## Known issues
 
-- The 3D throughput target is missed (THROUGHPUT_SHORT). Under saturating load, worms blocked at their destinations fill the shared pool of every buffer on their path, and each VC is then limited to its two reserved slots per credit loop.
+- The 3D throughput target is missed: the peak accepted throughput is 0.407 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`, listed as known issues). Past an offered load of 0.40 the accepted rate falls to about 0.3. Under saturating load, worms blocked at their destinations fill the shared pool of every buffer on their path, and each VC is then limited to its two reserved slots per credit loop.
 - A VC streaming back-to-back 17-flit packets reaches 0.919 flits per cycle, below the stated 26/28, because the one idle cycle before each queued head adds to the credit-loop stall (`mesh_single_vc_stream`, listed as a known issue).
 - `o1_response_drain` fails its present check: with request ejection held at two nodes, responses keep moving at the rate the shared pool guarantees (two flits per VC per credit loop) but not fast enough to deliver every response during the hold. The check must be restated as the guaranteed floor.
 - Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (see `doc/verification.rst`).
