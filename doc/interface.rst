@@ -295,7 +295,7 @@ A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the 
 
 An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A queued head is at the front of its VC, either behind a tail (ready at the earliest in the cycle that tail is read) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
 
-A head whose route has ``sink`` set is decoded like any other head and is never allocated. From the cycle after its decode its VC drops one flit per cycle up to the tail. A drop takes the cycle only when no flit read in the previous cycle is being freed, and among sinking VCs the highest goes first. The credit of a dropped flit is driven in the next cycle, as for a flit sent onward.
+A head whose route has ``sink`` set is decoded like any other head and is never allocated. From the cycle after its decode its VC drops one flit per cycle up to the tail, each flit at the earliest in the cycle after it was written to the buffer. A drop takes the cycle only when no flit read in the previous cycle is being freed, and among sinking VCs the lowest goes first. The credit of a dropped flit is driven in the next cycle, as for a flit sent onward. A head queued behind a dropped tail is ready in the cycle after that drop.
 
 =====  ==================================================================================
 stage  work

@@ -121,6 +121,7 @@ module tb_input_port
   longint      seq_arrive  [NumVcs][$];
   longint      seq_read    [NumVcs][$];
   longint      seq_credit  [NumVcs][$];
+  longint      seq_drop    [NumVcs][$];
   int unsigned credits     [NumVcs];
   int          pin_count   [NumVcs];
   longint      first_arrive[NumVcs];
@@ -130,6 +131,7 @@ module tb_input_port
   longint      up_since;
   bit          link_hist[$];
   longint      last_read   [NumVcs];
+  longint      read_at[2];               // last two read cycles of the port
   longint      last_progress;
   int unsigned flits_read;
   int unsigned flits_sunk;
@@ -149,6 +151,12 @@ module tb_input_port
   longint      trace_to;
   bit          decode_known;             // model decode state matches the port
   bit [1:0]    queued_first_may;         // values the queued-first state may have
+
+  // SINK DROP MODEL
+
+  bit          drops_known;              // drop model state matches the port
+  int          drop_due_vc;              // VC of the drop modeled last cycle, or -1
+  int unsigned drop_due_index;
 
   // ALLOCATOR MODEL STATE
 
@@ -441,6 +449,7 @@ module tb_input_port
         seq_arrive[v].delete();
         seq_read[v].delete();
         seq_credit[v].delete();
+        seq_drop[v].delete();
         credits[v] = 0;
         pin_count[v] = 0;
         last_read[v] = -1;
@@ -459,6 +468,9 @@ module tb_input_port
     if (drop_packets) begin
       decode_known = 1;
       queued_first_may = 2'b01;
+      drops_known = 1;
+      drop_due_vc = -1;
+      read_at = '{-1, -1};
     end
     st_grant_next = '0;
     st_packet_next = null;
@@ -520,6 +532,7 @@ module tb_input_port
     seq_sink[v].push_back(pkt.sink);
     seq_arrive[v].push_back(cycle);
     seq_read[v].push_back(-1);
+    seq_drop[v].push_back(-1);
 
     pre = pin_count[v];
     if (pre >= int'(Reserved) && pool_maybe_at < 0) pool_maybe_at = cycle;
@@ -571,12 +584,32 @@ module tb_input_port
       else
         check(seq_read[v][index] >= 0 && seq_read[v][index] <= cycle - 2,
               $sformatf("%s: credit for flit %0d before its confirmation cycle (read at %0d)", vc_text(v), index, seq_read[v][index]));
-      if (seq_sink[v][index]) flits_sunk++;
+      if (seq_sink[v][index]) begin
+        flits_sunk++;
+        if (seq_drop[v][index] >= 0 || drop_due_vc >= 0)
+          check_soft(drop_due_vc == v && drop_due_index == index, "sink drop credit off its cycle",
+                     $sformatf("%s: credit for sunk flit %0d at %0d, expected %s", vc_text(v), index, cycle,
+                               drop_due_vc < 0 ? "none" : $sformatf("vc %0d flit %0d", drop_due_vc, drop_due_index)));
+        else if (drops_known)
+          check_soft(0, "sink drop credit off its cycle",
+                     $sformatf("%s: credit for sunk flit %0d at %0d, but no drop was due at %0d", vc_text(v), index,
+                               cycle, cycle - 1));
+        else sink_flit_gone(v, index, cycle - 1);
+      end else if (drop_due_vc >= 0) begin
+        check_soft(0, "sink drop credit off its cycle",
+                   $sformatf("%s: credit for read flit %0d at %0d, expected the credit of the drop in vc %0d at %0d",
+                             vc_text(v), index, cycle, drop_due_vc, cycle - 1));
+      end
       seq_credit[v].push_back(cycle);
       credits[v]++;
       pin_count[v]--;
       last_progress = cycle;
+    end else if (drop_due_vc >= 0) begin
+      check_soft(0, "sink drop credit off its cycle",
+                 $sformatf("%s: no credit at %0d for sunk flit %0d dropped at %0d", vc_text(drop_due_vc), cycle,
+                           drop_due_index, cycle - 1));
     end
+    drop_due_vc = -1;
 
     // Link partner side, after the wire delay
     credit_line.push_back(link_up ? credit_out : '0);
@@ -659,6 +692,8 @@ module tb_input_port
     seq_read[v][pkt.seq_base + st_index] = cycle;
     pkt.read++;
     last_read[v] = cycle;
+    read_at[1] = read_at[0];
+    read_at[0] = cycle;
     flits_read++;
     last_progress = cycle;
     if (pkt.read == pkt.flits.size()) begin
@@ -710,6 +745,8 @@ module tb_input_port
       if (q.bypass) return (q.head_arrive + 1 == t) ? HeadBypass : HeadQueued;
       if (q.ready_at >= 0) return (q.ready_at <= t) ? HeadQueued : HeadNone;
       if (sink_ahead && !sink_time_unknown && t <= sink_decode) return HeadNone;
+      // The tail ahead is dropped at an exact cycle, which sets ready_at
+      if (sink_ahead) return HeadNone;
       return HeadUnknown;
     end
     return HeadNone;
@@ -955,6 +992,73 @@ module tb_input_port
     end
   endtask
 
+  // SINK DROP MODEL
+
+  // Flit index of VC v is gone in cycle at. The head behind a dropped sink
+  // tail becomes ready as behind a read tail.
+  function automatic void sink_flit_gone(int v, int unsigned index, longint at);
+    seq_drop[v][index] = at;
+    foreach (vc_q[v][i]) begin
+      Packet q = vc_q[v][i];
+      Packet n;
+      if (!q.sink || q.seq_base + q.flits.size() - 1 != index) continue;
+      if (i + 1 >= vc_q[v].size()) return;
+      n = vc_q[v][i + 1];
+      if (n.head_arrive < 0 || n.bypass || n.ready_at >= 0) return;
+      if (n.head_arrive == at) begin
+        n.bypass = 1;
+        n.ready_at = at + 1;
+        if (!n.sink) bypass_heads++;
+      end else begin
+        n.ready_at = at + 1;
+      end
+      return;
+    end
+  endfunction
+
+  // Drop of this cycle. Runs after the decode of the last cycle is settled.
+  task automatic step_drops();
+    int          pick;
+    int unsigned pick_index;
+    bit          read_freed;
+
+    pick = -1;
+    pick_index = 0;
+    read_freed = 0;
+    drops_known = decode_known;
+    read_freed = read_at[0] == cycle - 1 || read_at[1] == cycle - 1;
+
+    for (int v = 0; v < NumVcs; v++)
+      foreach (vc_q[v][i]) begin
+        Packet       q = vc_q[v][i];
+        int unsigned index;
+        bit          left;
+        if (!q.sink || !q.decoded) break;
+        left = 0;
+        for (int f = 0; f < q.flits.size(); f++)
+          if (q.seq_base + f >= seq_drop[v].size() || seq_drop[v][q.seq_base + f] < 0) begin
+            index = q.seq_base + f;
+            left = 1;
+            break;
+          end
+        if (!left) continue;
+        if (q.decode_at < 0) begin
+          drops_known = 0;
+          break;
+        end
+        if (pick < 0 && q.decode_at <= cycle - 1 && index < seq_arrive[v].size() && seq_arrive[v][index] <= cycle - 2) begin
+          pick = v;
+          pick_index = index;
+        end
+        break;
+      end
+
+    if (!drops_known || read_freed || pick < 0) return;
+    drop_due_vc = pick;
+    drop_due_index = pick_index;
+    sink_flit_gone(pick, pick_index, cycle);
+  endtask
+
   // Runs after this cycle's credits and before its read. A tail read in the
   // arrival cycle also leaves the VC empty for the stage-2 write, and the read
   // check marks that head.
@@ -988,6 +1092,7 @@ module tb_input_port
     end
 
     step_decode();
+    step_drops();
 
     for (int v = 0; v < NumVcs; v++) begin
       Packet pkt;

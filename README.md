@@ -69,5 +69,4 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 - A VC streaming back-to-back 17-flit packets reaches 0.919 flits per cycle, below the stated 26/28, because the one idle cycle before each queued head adds to the credit-loop stall (`mesh_single_vc_stream`, listed as a known issue).
 - `o1_response_drain` fails its present check: with request ejection held at two nodes, responses keep moving at the rate the shared pool guarantees (two flits per VC per credit loop) but not fast enough to deliver every response during the hold. The check must be restated as the guaranteed floor.
 - Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (see `doc/verification.rst`).
-- The input-port tests marked `xfail` in `dv/tests/unit.list` cannot yet decide the decode order behind sunk packets.
 - Link-down handling, the label engine, the reconfiguration controller, the W-cycle history of sent packets and the fault records are not built, so none of the link-down or epoch targets is measured.
