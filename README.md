@@ -43,7 +43,7 @@ The specification is `doc/interface.rst`. The design review and its coverage are
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | builds the Verilator testbenches and runs every test in `dv/tests/*.list` |
 | `make synth` | OpenROAD flow synthesis of the 3D build on ASAP7 and a timing report at 1.875 ns |
-| `make model` | rumur models of the label and epoch protocol (outside CI) |
+| `make model` | rumur models of the label and epoch protocol, outside CI (installs the Debian package `rumur` when missing) |
 | `make mutants` | runs the mutant table against its tests |
 
 Test command: `make lint elab test mutants`
@@ -60,6 +60,8 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, and for `make 
 | one VC streaming alone | stated limit 26 flits per 28 cycles | 0.919 flits per cycle with back-to-back 17-flit packets | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.534 and 0.535 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +188 ps at the slow corner, hold +1 ps at the fast corner, 239,856 cells | `make synth` |
+
+The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
 
 The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. Layout (`make pnr`) is not set up.
 
