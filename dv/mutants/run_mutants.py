@@ -55,22 +55,24 @@ def run(row):
 def main():
     with open(TABLE) as handle:
         lines = [line.rstrip("\n").split("\t") for line in handle]
-    header, rows = lines[0], [dict(zip(lines[0], line)) for line in lines[1:]]
+    rows = [dict(zip(lines[0], line)) for line in lines[1:]]
     selected = [r for r in rows if len(sys.argv) < 2 or r["id"] in sys.argv[1:]]
     os.makedirs(WORK, exist_ok=True)
-    killed = survived = broken = 0
+    killed = equivalent = survived = broken = 0
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         for ident, status, reason in pool.map(run, selected):
             print(f"{ident} {status}: {reason}")
-            if status in ("killed", "equivalent"):
+            if status == "killed":
                 killed += 1
+            elif status == "equivalent":
+                equivalent += 1
             elif status == "survived":
                 survived += 1
             else:
                 broken += 1
-    print(f"{killed} killed, {survived} survived, {broken} not run")
-    print(f"{killed} passed, {survived + broken} failed")
+    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived, {broken} not run")
+    print(f"{killed + equivalent} passed, {survived + broken} failed")
     return 0 if survived == 0 and broken == 0 else 1
 
 
