@@ -277,7 +277,8 @@ field          bits    meaning
 ``alive``      47:40   per network port of the sender, bit ``port - 1``: link up and neighbor not faulty
 ``stability``  53:48   stability count
 ``removal``    54      the sender is being removed
-``reserved``   63:55   zero
+``settled``    60:55   hops out to which every router is known to run the sender's epoch
+``reserved``   63:61   zero
 =============  ======  ==============================================================================
 
 Labels follow the PN fault model of the planar adaptive fault-tolerant routing paper, Section 3, formed separately in each subnetwork. A neighbor counts as faulty when its link is down, when it advertises removal, or when the fault map override names it. Mesh edges are not faults. Every fault-free node starts safe in every subnetwork. A node becomes unsafe in a plus subnetwork when its ld- and hd+ neighbors, or its ld+ and hd+ neighbors, are both faulty or unsafe in that subnetwork, and likewise in a minus subnetwork with hd-. The rule is applied until nothing changes.
@@ -286,7 +287,7 @@ Bit ``b`` of ``usable[s]`` is set when the sender's neighbor in that direction o
 
 A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks.
 
-In the present build the label engine is not yet in place. Each router advertises epoch 0, every label safe, and ``usable`` and ``alive`` bits equal to ``link_up_i`` of the matching port.
+A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch.
 
 Pipeline and latency
 ====================
@@ -320,33 +321,87 @@ Where requests meet on one resource the outcome is as follows.
 Epochs, link down and records
 =============================
 
-These rules are part of the design. The present build does not yet contain the label engine or the reconfiguration controller, so this section is not yet exercised by the RTL. The label and epoch protocol was model-checked in rumur before that RTL (see Protocol model below).
+Epoch phases
+------------
 
-Epochs
-------
+A router is always in one of three phases. The epoch state is carried to every port as ``sr_epoch_state_t``.
 
-- A router starts a new epoch on a local trigger (link down or up, node-removal command, fault map override write) or on a word from a neighbor that carries a newer epoch.
-- Epochs are 4-bit counters. Epoch ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7. Every epoch started before the slowest router runs one must fit in that window, which a 3-bit counter does not guarantee (a link flap seen 12 cycles late at the far end starts four epochs).
-- Merging: an idle router still one epoch behind that triggers moves to the epoch its neighbors already started, so two triggers in the same few cycles make one epoch. A trigger while labeling or draining epoch ``e`` starts ``e + 1``. The two ends of a link trigger separately.
-- A word with an older epoch is dropped, removal flag included, because its sender will catch up. A word with a newer epoch makes the router adopt that epoch and restart labeling from its own link state, clearing its copies for the new epoch, its round and its stability count.
-- Labeling: the new epoch's labels are computed from scratch into a shadow set and iterated with the neighbors' words of the same epoch. Routing keeps the active labels, with dead ports masked at once.
-- A round ends when every port whose link is up has delivered a fresh word of the newest epoch. The stability count then becomes ``min(count + 1, lowest neighbor count + 1, diameter)``. A label change clears the count and restarts the round, counting the port that delivered the change as fresh. A router with no live link completes rounds without words. An idle router advertises a count equal to the diameter.
-- A router resends its word while a neighbor in the same epoch lacks a fresh word from it, besides the periodic refresh.
-- Labels are stable when the count reaches the mesh diameter from the straps. Counting cycles instead of rounds would declare stability in the middle of a cascade.
-- Drain: once stable, new routes carry the new epoch. A forwarded head carries the epoch its next-hop route was computed under. A head that arrives with an older epoch while the router is labeling or draining joins the drain count. The router runs the new epoch (active labels take the shadow labels, the kept neighbor words switch banks, the epoch register updates, status and interrupt are raised) once the count is zero. A head with an older epoch that arrives after that is re-routed locally.
-- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed with the new labels in the cycle they are declared stable and leaves the drain count. It is never dropped for that reason.
-- The receiving router keeps each neighbor's last word in two banks (active and new epoch), each entry tagged with its epoch. Starting an epoch clears the new bank. A same-epoch word from a neighbor after the router runs that epoch must equal the kept active copy.
-- The epoch-change indication rises with the trigger and falls once the router runs the new epoch and its neighbors have reported running it out to the mesh diameter. The exact rule for the fall is not yet settled or model-checked.
-- After reset a router adopts the epoch its neighbors advertise and labels before its local port accepts anything.
+============  ================================  ==================================================================
+phase         epochs                            what happens
+============  ================================  ==================================================================
+idle          active = target = route           routes use the active labels
+labeling      target newer than active,         new labels form in the shadow set from the neighbors' words of
+              route = active                    the target epoch, routes still use the active labels
+draining      route = target                    new labels are stable and new routes carry the target epoch,
+                                                heads with an older epoch drain
+============  ================================  ==================================================================
 
-Link down, node removal and records
------------------------------------
+- A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and the rise of the node-removal command. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``.
+- A neighbor word whose epoch is newer than ``target`` starts that epoch. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
+- Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
+- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining.
+- In draining the router runs the target epoch in the cycle after no input VC holds an old-epoch head (below). Running means the active labels take the shadow labels, the target bank of kept words becomes the active bank, ``active`` takes ``target`` and the phase returns to idle. An epoch-change record is pushed and the ``EPOCH`` interrupt status bit is set in the same cycle.
 
-- Link down at the sender cuts every worm that has sent its head but not its tail, and a worm whose head was not sent is released and re-routed from its own slot. The output port reports the packets that had a flit sent in the last W cycles as unconfirmed.
-- Link down at the receiver appends a poisoned tail to every worm without its tail.
-- Link-down detection at the far end of a link must be bounded, because the rounds of every router wait for the words of every live link.
-- Node removal completes only when every neighbor runs the removal epoch and holds no worm toward the node, W more cycles have passed, and the node holds no flit.
-- The fault record queue holds routing failures, cuts, unconfirmed packets, truncations and epoch changes. Overflow is counted and flagged.
+Heads and epochs
+----------------
+
+Every route a router computes carries ``route`` of its epoch state in the header's ``epoch`` field.
+
+- Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
+- A head whose ``epoch`` is older than ``active`` when it is decoded is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
+- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
+- A re-route that ends in a failure sinks the packet with a routing-failure record.
+
+Epoch-change indication
+-----------------------
+
+``epoch_change_o`` rises in the cycle after the router leaves idle and falls in the cycle after the router is idle and its own ``settled`` count equals the mesh diameter. While it is high, the local input takes no ordered head (a packet already started completes). An unordered head is taken as usual.
+
+A router's ``settled`` count is zero outside idle. In idle it is one more than the lowest ``settled`` among the last words from its live neighbors, counting as zero a neighbor whose word has another epoch, and it is capped at the diameter. A router with no live link advertises the diameter.
+
+After reset
+-----------
+
+A router leaving reset has no epoch. It takes the first word on any live link as its epoch and labels it, and its local input takes no head until it has run that epoch. A router that has no live link for ``4 * RefreshPeriod`` cycles after reset runs epoch 0 alone.
+
+Link down at the sender
+-----------------------
+
+In the first cycle in which ``link_up_i`` of an output port is low, every output VC of the port is released and its credits are cleared (the port then waits for credit-init, see Credit-init). For each packet that held one of those output VCs:
+
+- If its head was sent, the packet is cut. The input VC that fed it drops the rest of the packet's flits up to and including the tail as they arrive, returns their credits, and pushes one cut record. The neighbor appends a poisoned tail (see the receiver below).
+- If its head was not sent, the packet stays whole in its input VC with its head at the front and is allocated again, possibly on its other candidate. Nothing is recorded.
+
+The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency`` cycles before the link fell, because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
+
+Link down at the receiver
+-------------------------
+
+In the first cycle in which ``link_up_i`` of an input port is low, every input VC of the port that holds a packet whose tail has not arrived gets a poisoned tail. It is sent after the last flit received, as a tail flit with ``poison`` set and zero data, and follows the packet to the NI. It needs no buffer slot, so it is sent even when the VC holds no flit. One truncation record is pushed per such packet. A packet that is already being sunk stops without a poisoned tail or a second record.
+
+A head whose tail has not arrived when its link falls is truncated in the same way, whether or not it has been allocated.
+
+Node removal
+------------
+
+Setting the removal command (``REMOVAL`` bit 0) makes the router advertise ``removal`` in its word and starts an epoch. Its neighbors then count it as faulty. Its local input takes no new head (a packet already started completes), and it keeps forwarding everything it holds. The removal is complete, and ``REMOVAL`` bit 1 and the ``REMOVED`` interrupt status bit are set, once the router runs an epoch started after the command, every live neighbor's word shows that epoch or a newer one as run (``settled`` at least 1), and since then no input VC has held a flit and no output VC has been held for ``2 * LinkLatency + 8`` cycles in a row. Clearing the command ends the removal and starts another epoch.
+
+Fault records
+-------------
+
+Ports push records into one queue of ``RecordDepth`` entries in the reconfiguration controller. At most one record enters per cycle. Records offered in the same cycle enter in an order that is free, and none is lost while the queue has room. A record offered while the queue is full is dropped, the overflow count increments and the ``OVERFLOW`` interrupt status bit is set.
+
+================  ========================  ==========================  ==============================
+kind              pushed by                 ``port`` and ``vc``         ``src``, ``dst``, ``tag``
+================  ========================  ==========================  ==============================
+0 routing failure  router that sinks it      input port and input VC     from the header
+1 cut              input VC feeding the cut  output port and output VC   from the header
+2 unconfirmed      output port               output port and output VC   from the header
+3 truncation       receiving input VC        input port and input VC     from the header
+4 epoch change     reconfiguration control   0 and 0                     zero
+================  ========================  ==========================  ==============================
+
+``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
 
 Protocol model
 --------------
@@ -367,22 +422,43 @@ The pipeline model reads the labels and the kept words in one stage and writes t
 Reset
 =====
 
-While ``rst_ni`` is low the router drives no flit, credit or sideband valid and ``inject_ready_o`` is low. Buffered packets are lost, and no router can report them. The neighbors' link controllers see the link drop and handle it as a link down. After reset the router sends credit-init on every port whose link is up, and its local port takes flits from the second cycle after reset ends.
+While ``rst_ni`` is low the router drives no flit, credit or sideband valid and ``inject_ready_o`` is low. Buffered packets are lost, and no router can report them. The neighbors' link controllers see the link drop and handle it as a link down. After reset the router sends credit-init on every port whose link is up and joins the epoch of its neighbors (see After reset). Its local port takes no head until the router has run that epoch. Only this router's state is reset. Its neighbors see a link down and later a link up on the links to it, and each starts an epoch for each change.
 
 Registers
 =========
 
-The APB port is 32 bits wide with 12 address bits and no wait states (``pready`` is high in the access phase). Writes to read-only registers are ignored. An access to an unmapped address completes with ``pslverr`` high and returns zero.
+The APB port is 32 bits wide with 12 address bits and no wait states (``pready`` is high in the access phase). Writes to read-only registers are ignored. An access to an unmapped address completes with ``pslverr`` high and returns zero. ``pstrb`` is ignored.
 
-===========  ===============  ======  ====================================================
-offset       name             access  content
-===========  ===============  ======  ====================================================
-0x000        ``ID``           RO      0x5352_0001
-0x004        ``BUILD``        RO      bits 3:0 ``NumDims``, 11:4 buffer depth
-0x008        ``STRAPS``       RO      bits 15:0 ``node_i``, 31:16 ``extent_i``
-0x00C        ``LINK``         RO      bit ``port - 1``: ``link_up_i``
-0x100+8p     ``FLIT_IN[p]``   RO      flits taken on port ``p``, wrapping 32-bit count
-0x104+8p     ``FLIT_OUT[p]``  RO      flits sent on port ``p``, wrapping 32-bit count
-===========  ===============  ======  ====================================================
+===========  =================  ======  ==============================================================
+offset       name               access  content
+===========  =================  ======  ==============================================================
+0x000        ``ID``             RO      0x5352_0001
+0x004        ``BUILD``          RO      bits 3:0 ``NumDims``, 11:4 buffer depth
+0x008        ``STRAPS``         RO      bits 15:0 ``node_i``, 31:16 ``extent_i``
+0x00C        ``LINK``           RO      bit ``port - 1``: ``link_up_i``
+0x010        ``EPOCH``          RO      bits 3:0 ``active``, 7:4 ``target``, 11:8 ``route``, 13:12 phase (0 idle, 1 labeling, 2 draining), 16 ``epoch_change_o``
+0x014        ``LABEL``          RO      own active label per subnetwork, 2 bits each from bit 0 (0 safe, 1 unsafe, 2 faulty)
+0x018        ``OVERRIDE``       RW      bit ``port - 1``: the neighbor on that port is faulty
+0x01C        ``REMOVAL``        RW      bit 0 node-removal command (RW), bit 1 removal complete (RO)
+0x020        ``RECORD_COUNT``   RO      records in the queue
+0x024        ``RECORD_LOST``    RO      records dropped on overflow, saturating 32-bit count
+0x028        ``RECORD_LOW``     RO      front record bits 15:0 ``dst``, 31:16 ``src``, zero when the queue is empty
+0x02C        ``RECORD_HIGH``    RO      front record bits 15:0 ``tag``, 19:16 ``epoch``, 21:20 ``vc``, 25:22 ``port``, 28:26 kind, 31 valid
+0x030        ``RECORD_POP``     WO      any write removes the front record, no effect when empty
+0x040        ``IRQ_STATUS``     W1C     bit 0 ``EPOCH`` (an epoch became active), 1 ``RECORD`` (a record entered the queue), 2 ``OVERFLOW``, 3 ``REMOVED``
+0x044        ``IRQ_ENABLE``     RW      one enable per ``IRQ_STATUS`` bit
+0x100+8p     ``FLIT_IN[p]``     RO      flits taken on network port ``p``, wrapping 32-bit count
+0x104+8p     ``FLIT_OUT[p]``    RO      flits sent on network port ``p``, wrapping 32-bit count
+0x200+4p     ``ERRORS[p]``      RO      records pushed or dropped with port ``p`` (0 to N), wrapping 32-bit count
+===========  =================  ======  ==============================================================
 
-``p`` in the counter offsets is the network port number, 1 to N, so offsets 0x100 and 0x104 are unmapped. A counter read returns the value before any increment in the same cycle. ``irq_o`` is low in the present build because no interrupt source exists yet.
+``p`` in the flit counter offsets is the network port number, 1 to N, so offsets 0x100 and 0x104 are unmapped. ``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It is driven from a register, so it follows the status by one cycle.
+
+Where two events meet on one register in the same cycle:
+
+- A counter read returns the value before any increment in that cycle.
+- An ``IRQ_STATUS`` write of one to a bit and a new event for that bit in the same cycle leave the bit set.
+- A ``RECORD_POP`` write and a record entering the queue in the same cycle both take effect. When the queue was empty, the entering record stays.
+- A ``RECORD_POP`` write to a full queue in the cycle a record is offered makes room first, so that record is not dropped.
+- An ``OVERRIDE`` write that changes the value during labeling or draining starts the next epoch, as any local trigger. A write of the same value is no trigger.
+- ``RECORD_LOW`` and ``RECORD_HIGH`` read between two pops describe the same record.

@@ -13,7 +13,7 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD = os.path.join(ROOT, "build")
+BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 DEFAULT_TIMEOUT = 900
 

@@ -243,7 +243,7 @@ module sr_input_buffer
         WordIndexWidth'(port - 1'b1);
     assign word = neighbor_word_i[word_index];
     assign arrive = (port == PortLocal) ? PortLocal : opposite_port(port);
-    assign unused_word = ^{word.epoch, word.label, word.stability, word.removal, word.reserved};
+    assign unused_word = ^{word.epoch, word.label, word.stability, word.removal, word.reserved, word.settled};
 
     sr_route_compute #(
         .Cfg(Cfg)

@@ -19,15 +19,24 @@ module sr_input_port
     input  flit_t   flit_i,
     output credit_t credit_o,
 
+    input sr_sb_word_t                   own_word_i,
     input sr_sb_word_t [NumNetPorts-1:0] neighbor_word_i,
     input logic        [   NumPorts-1:0] port_up_i,
-    input sr_epoch_t                     epoch_i,
+    input sr_epoch_state_t               epoch_i,
+
+    input logic [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
+    input logic [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
 
     output sr_va_req_t   [NumVcs-1:0] va_req_o,
     input  sr_va_grant_t [NumVcs-1:0] va_grant_i,
     output sr_sa_req_t   [NumVcs-1:0] sa_req_o,
     input  sr_st_grant_t              st_grant_i,
-    output sr_flit_t                  st_flit_o
+    output sr_flit_t                  st_flit_o,
+
+    output logic           [NumVcs-1:0] drain_o,
+    output logic                        empty_o,
+    output sr_record_req_t              record_o,
+    input  logic                        record_ready_i
 );
 
   localparam int unsigned CountWidth = $clog2(Cfg.BufDepth + 1);
@@ -63,7 +72,7 @@ module sr_input_port
       .extent_i       (extent_i),
       .neighbor_word_i(neighbor_word_i),
       .port_up_i      (port_up_i),
-      .epoch_i        (epoch_i),
+      .epoch_i        (epoch_i.route),
       .flit_i         (link_flit),
       .stage_valid_o  (stage_valid),
       .held_o         (held),
@@ -75,6 +84,15 @@ module sr_input_port
       .st_grant_i     (st_grant_i),
       .st_flit_o      (st_flit_o)
   );
+
+  // FAULT PATH
+
+  assign drain_o  = '0;
+  assign empty_o  = 1'b0;
+  assign record_o = '0;
+
+  logic unused_fault_inputs;
+  assign unused_fault_inputs = ^{own_word_i, ovc_free_i, ovc_credit_i, epoch_i, record_ready_i};
 
   // CREDIT-INIT CONDITIONS
 

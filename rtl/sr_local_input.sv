@@ -14,7 +14,13 @@ module sr_local_input
     input sr_sb_word_t                   own_word_i,
     input sr_sb_word_t [NumNetPorts-1:0] neighbor_word_i,
     input logic        [   NumPorts-1:0] port_up_i,
-    input sr_epoch_t                     epoch_i,
+    input sr_epoch_state_t               epoch_i,
+
+    input logic [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
+    input logic [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
+
+    input logic inject_enable_i,
+    input logic ordered_hold_i,
 
     input  logic           [NumClasses-1:0] inject_valid_i,
     output logic           [NumClasses-1:0] inject_ready_o,
@@ -24,8 +30,24 @@ module sr_local_input
     input  sr_va_grant_t [NumVcs-1:0] va_grant_i,
     output sr_sa_req_t   [NumVcs-1:0] sa_req_o,
     input  sr_st_grant_t              st_grant_i,
-    output sr_flit_t                  st_flit_o
+    output sr_flit_t                  st_flit_o,
+
+    output logic           [NumVcs-1:0] drain_o,
+    output logic                        empty_o,
+    output sr_record_req_t              record_o,
+    input  logic                        record_ready_i
 );
+
+  // FAULT PATH
+
+  assign drain_o  = '0;
+  assign empty_o  = 1'b0;
+  assign record_o = '0;
+
+  logic unused_fault_inputs;
+  assign unused_fault_inputs = ^{ovc_free_i, ovc_credit_i, inject_enable_i, ordered_hold_i,
+                                 epoch_i, record_ready_i};
+
 
   localparam int unsigned CountWidth = $clog2(Cfg.BufDepth + 1);
   localparam int unsigned ClassDepth = Cfg.BufDepth / NumClasses;
@@ -73,7 +95,7 @@ module sr_local_input
       filled.src           = node_i;
       filled.msg_class     = sr_class_e'(c);
       filled.age           = '0;
-      filled.epoch         = epoch_i;
+      filled.epoch         = epoch_i.route;
       filled.route         = route;
 
       class_flit[c].valid  = accept[c];
@@ -88,7 +110,8 @@ module sr_local_input
 
   logic unused_own_word;
   assign unused_own_word = ^{own_word_i.epoch, own_word_i.label, own_word_i.stability,
-                             own_word_i.removal, own_word_i.reserved};
+                             own_word_i.removal, own_word_i.reserved,
+                             own_word_i.settled};
 
   // WRITE ORDER
 
@@ -136,7 +159,7 @@ module sr_local_input
       .extent_i       (extent_i),
       .neighbor_word_i(neighbor_word_i),
       .port_up_i      (port_up_i),
-      .epoch_i        (epoch_i),
+      .epoch_i        (epoch_i.route),
       .flit_i         (write_flit),
       .stage_valid_o  (stage_valid),
       .held_o         (held),

@@ -17,8 +17,19 @@ module sr_output_port
     input  sr_xbar_sel_t              sel_i,
     input  logic         [NumVcs-1:0] alloc_i,
     output logic         [NumVcs-1:0] ovc_free_o,
-    output logic         [NumVcs-1:0] ovc_credit_o
+    output logic         [NumVcs-1:0] ovc_credit_o,
+
+    output sr_record_req_t record_o,
+    input  logic           record_ready_i
 );
+
+  // FAULT PATH
+
+  assign record_o = '0;
+
+  logic unused_record_ready;
+  assign unused_record_ready = record_ready_i;
+
 
   localparam int unsigned PoolSize = Cfg.BufDepth - NumVcs * Cfg.ReservedPerVc;
   localparam int unsigned MaxOut = Cfg.ReservedPerVc + PoolSize;

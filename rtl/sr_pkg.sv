@@ -140,7 +140,8 @@ package sr_pkg;
   // SIDEBAND
 
   typedef struct packed {
-    logic [8:0]                         reserved;
+    logic [2:0]                         reserved;
+    logic [StabilityWidth-1:0]          settled;  // hops out to which every router runs this epoch
     logic                               removal;
     logic [StabilityWidth-1:0]          stability;
     logic [MaxNetPorts-1:0]             alive;   // bit n: network port n, link up and neighbor fault-free
@@ -179,6 +180,54 @@ package sr_pkg;
     sr_coords_t          src;
     sr_coords_t          dst;
   } sr_record_t;
+
+  // FAULT CONTROL
+
+  typedef enum logic [1:0] {
+    EpochIdle     = 2'd0,  // running the active epoch
+    EpochLabeling = 2'd1,  // new labels forming in the shadow set
+    EpochDraining = 2'd2   // new labels stable, old-epoch heads draining
+  } sr_epoch_phase_e;
+
+  // Epoch state seen by every port
+  typedef struct packed {
+    sr_epoch_phase_e phase;
+    sr_epoch_t       active;  // epoch the router runs
+    sr_epoch_t       target;  // newest epoch started, equal to active when idle
+    sr_epoch_t       route;   // tag of routes computed now, target once its labels are stable
+  } sr_epoch_state_t;
+
+  // Record offered by a port, held until taken
+  typedef struct packed {
+    logic       valid;
+    sr_record_t record;
+  } sr_record_req_t;
+
+  localparam int unsigned RecordCountWidth = 8;
+
+  // Registers to the reconfiguration controller
+  typedef struct packed {
+    logic [MaxNetPorts-1:0] fault_override;      // bit n: neighbor on port n + 1 marked faulty
+    logic                   override_write;  // pulse, OVERRIDE written
+    logic                   removal;         // node-removal command
+    logic                   record_pop;      // pulse, drop the front record
+  } sr_ctrl_cmd_t;
+
+  // Reconfiguration controller to the registers
+  typedef struct packed {
+    sr_epoch_state_t               epoch;
+    logic                          epoch_change;  // level, as epoch_change_o
+    logic                          epoch_run;     // pulse, a new epoch became active
+    logic [MaxSubnets-1:0][1:0]    label;         // own active labels
+    logic                          removal_done;  // level, removal complete
+    logic                          record_valid;  // queue not empty
+    sr_record_t                    record;        // front record
+    logic [RecordCountWidth-1:0]   record_count;
+    logic                          record_push;   // pulse, a record entered the queue
+    logic                          record_drop;   // pulse, a record was lost to overflow
+    sr_port_t                      event_port;    // port of the record pushed or dropped
+    sr_record_kind_e               event_kind;
+  } sr_ctrl_status_t;
 
   // APB
 

@@ -18,8 +18,17 @@ module sr_regs
     input sr_coords_t                   extent_i,
     input logic       [NumNetPorts-1:0] link_up_i,
     input logic       [NumNetPorts-1:0] flit_in_i,
-    input logic       [NumNetPorts-1:0] flit_out_i
+    input logic       [NumNetPorts-1:0] flit_out_i,
+
+    output sr_ctrl_cmd_t    cmd_o,
+    input  sr_ctrl_status_t status_i
 );
+
+  assign cmd_o = '0;
+
+  logic unused_status;
+  assign unused_status = ^status_i;
+
 
   typedef logic [ApbAddrWidth-1:0] addr_t;
   typedef logic [ApbDataWidth-1:0] data_t;

@@ -12,6 +12,7 @@ rtl/sr_sw_alloc.sv
 rtl/sr_crossbar.sv
 rtl/sr_output_port.sv
 rtl/sr_local_output.sv
-rtl/sr_sideband.sv
+rtl/sr_label_engine.sv
+rtl/sr_reconfig.sv
 rtl/sr_regs.sv
 rtl/sr_router.sv

@@ -37,30 +37,80 @@ module sr_router
     output logic     irq_o
 );
 
-  // SIDEBAND AND NEIGHBOR WORDS
+  // FAULT CONTROL
 
-  sr_sb_word_t                   own_word;
-  sr_sb_word_t [NumNetPorts-1:0] neighbor_word;
-  logic        [NumNetPorts-1:0] neighbor_known;
-  sr_epoch_t                     epoch;
+  sr_sb_word_t                         own_word;
+  sr_sb_word_t     [NumNetPorts-1:0]   neighbor_word;
+  logic            [   NumPorts-1:0]   port_up;
+  logic            [ MaxSubnets-1:0][1:0] own_label;
+  sr_epoch_state_t                     epoch;
+  logic                                epoch_start;
+  logic                                epoch_run;
+  logic                                newer_valid;
+  sr_epoch_t                           newer_epoch;
+  logic                                labels_stable;
+  sr_ctrl_cmd_t                        ctrl_cmd;
+  sr_ctrl_status_t                     ctrl_status;
 
-  sr_sideband #(
+  logic           [   NumPorts-1:0][NumVcs-1:0] drain;
+  logic           [   NumPorts-1:0]             port_empty;
+  sr_record_req_t [   NumPorts-1:0]             in_record;
+  logic           [   NumPorts-1:0]             in_record_ready;
+  sr_record_req_t [NumNetPorts-1:0]             out_record;
+  logic           [NumNetPorts-1:0]             out_record_ready;
+  logic                                         inject_enable;
+  logic                                         ordered_hold;
+
+  sr_label_engine #(
       .Cfg(Cfg)
-  ) u_sideband (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .link_up_i       (link_up_i),
-      .sideband_i      (sideband_i),
-      .sideband_o      (sideband_o),
-      .own_word_o      (own_word),
-      .neighbor_word_o (neighbor_word),
-      .neighbor_known_o(neighbor_known),
-      .epoch_o         (epoch)
+  ) u_label_engine (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .node_i         (node_i),
+      .extent_i       (extent_i),
+      .link_up_i      (link_up_i),
+      .sideband_i     (sideband_i),
+      .sideband_o     (sideband_o),
+      .override_i     (ctrl_cmd.fault_override[NumNetPorts-1:0]),
+      .removal_i      (ctrl_cmd.removal),
+      .epoch_i        (epoch),
+      .start_i        (epoch_start),
+      .run_i          (epoch_run),
+      .newer_valid_o  (newer_valid),
+      .newer_epoch_o  (newer_epoch),
+      .stable_o       (labels_stable),
+      .own_word_o     (own_word),
+      .neighbor_word_o(neighbor_word),
+      .port_up_o      (port_up),
+      .label_o        (own_label)
   );
 
-  // Port 0 is the local port, which is always up
-  logic [NumPorts-1:0] port_up;
-  assign port_up = {link_up_i & neighbor_known, 1'b1};
+  sr_reconfig #(
+      .Cfg(Cfg)
+  ) u_reconfig (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .extent_i          (extent_i),
+      .link_up_i         (link_up_i),
+      .epoch_o           (epoch),
+      .start_o           (epoch_start),
+      .run_o             (epoch_run),
+      .newer_valid_i     (newer_valid),
+      .newer_epoch_i     (newer_epoch),
+      .stable_i          (labels_stable),
+      .label_i           (own_label),
+      .drain_i           (drain),
+      .empty_i           (port_empty),
+      .in_record_i       (in_record),
+      .in_record_ready_o (in_record_ready),
+      .out_record_i      (out_record),
+      .out_record_ready_o(out_record_ready),
+      .inject_enable_o   (inject_enable),
+      .ordered_hold_o    (ordered_hold),
+      .epoch_change_o    (epoch_change_o),
+      .cmd_i             (ctrl_cmd),
+      .status_o          (ctrl_status)
+  );
 
   // ALLOCATION SIGNALS
 
@@ -89,6 +139,10 @@ module sr_router
       .neighbor_word_i(neighbor_word),
       .port_up_i      (port_up),
       .epoch_i        (epoch),
+      .ovc_free_i     (ovc_free),
+      .ovc_credit_i   (ovc_credit),
+      .inject_enable_i(inject_enable),
+      .ordered_hold_i (ordered_hold),
       .inject_valid_i (inject_valid_i),
       .inject_ready_o (inject_ready_o),
       .inject_flit_i  (inject_flit_i),
@@ -96,7 +150,11 @@ module sr_router
       .va_grant_i     (va_grant[0]),
       .sa_req_o       (sa_req[0]),
       .st_grant_i     (st_grant[0]),
-      .st_flit_o      (in_flit[0])
+      .st_flit_o      (in_flit[0]),
+      .drain_o        (drain[0]),
+      .empty_o        (port_empty[0]),
+      .record_o       (in_record[0]),
+      .record_ready_i (in_record_ready[0])
   );
 
   // NETWORK INPUTS
@@ -115,14 +173,21 @@ module sr_router
         .link_up_i      (link_up_i[n]),
         .flit_i         (flit_i[n]),
         .credit_o       (credit_o[n]),
+        .own_word_i     (own_word),
         .neighbor_word_i(neighbor_word),
         .port_up_i      (port_up),
         .epoch_i        (epoch),
+        .ovc_free_i     (ovc_free),
+        .ovc_credit_i   (ovc_credit),
         .va_req_o       (va_req[n+1]),
         .va_grant_i     (va_grant[n+1]),
         .sa_req_o       (sa_req[n+1]),
         .st_grant_i     (st_grant[n+1]),
-        .st_flit_o      (in_flit[n+1])
+        .st_flit_o      (in_flit[n+1]),
+        .drain_o        (drain[n+1]),
+        .empty_o        (port_empty[n+1]),
+        .record_o       (in_record[n+1]),
+        .record_ready_i (in_record_ready[n+1])
     );
   end
 
@@ -199,7 +264,9 @@ module sr_router
         .sel_i       (xbar_sel[n+1]),
         .alloc_i     (va_alloc[n+1]),
         .ovc_free_o  (ovc_free[n+1]),
-        .ovc_credit_o(ovc_credit[n+1])
+        .ovc_credit_o(ovc_credit[n+1]),
+        .record_o      (out_record[n]),
+        .record_ready_i(out_record_ready[n])
     );
   end
 
@@ -227,10 +294,9 @@ module sr_router
       .extent_i  (extent_i),
       .link_up_i (link_up_i),
       .flit_in_i (flit_in_pulse),
-      .flit_out_i(flit_out_pulse)
+      .flit_out_i(flit_out_pulse),
+      .cmd_o     (ctrl_cmd),
+      .status_i  (ctrl_status)
   );
-
-  // No epoch change exists before the reconfiguration controller
-  assign epoch_change_o = 1'b0;
 
 endmodule

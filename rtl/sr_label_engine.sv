@@ -1,5 +1,5 @@
-// Sideband label word transport and neighbor word store, ahead of the label engine.
-module sr_sideband
+// Per-plane PN labels, sideband word exchange and neighbor word banks.
+module sr_label_engine
   import sr_pkg::*;
 #(
     parameter sr_cfg_t Cfg = SrCfg3d,
@@ -8,15 +8,41 @@ module sr_sideband
     input logic clk_i,
     input logic rst_ni,
 
+    input sr_coords_t node_i,
+    input sr_coords_t extent_i,
+
     input  logic         [NumNetPorts-1:0] link_up_i,
     input  sr_sideband_t [NumNetPorts-1:0] sideband_i,
     output sr_sideband_t [NumNetPorts-1:0] sideband_o,
 
-    output sr_sb_word_t                   own_word_o,
-    output sr_sb_word_t [NumNetPorts-1:0] neighbor_word_o,
-    output logic        [NumNetPorts-1:0] neighbor_known_o,
-    output sr_epoch_t                     epoch_o
+    input logic [NumNetPorts-1:0] override_i,
+    input logic                   removal_i,
+
+    // Epoch control
+    input  sr_epoch_state_t epoch_i,
+    input  logic            start_i,        // begin labeling epoch_i.target
+    input  logic            run_i,          // shadow labels become active
+    output logic            newer_valid_o,  // a neighbor advertises a newer epoch
+    output sr_epoch_t       newer_epoch_o,
+    output logic            stable_o,       // labels of epoch_i.target are stable
+
+    output sr_sb_word_t                                own_word_o,
+    output sr_sb_word_t [NumNetPorts-1:0]              neighbor_word_o,
+    output logic        [NumNetPorts:0]                port_up_o,
+    output logic        [ MaxSubnets-1:0][1:0]         label_o
 );
+
+  logic [NumNetPorts-1:0] neighbor_known_o;
+  sr_epoch_t epoch_o;
+
+  assign port_up_o     = {link_up_i & neighbor_known_o, 1'b1};
+  assign label_o       = own_word_o.label;
+  assign newer_valid_o = 1'b0;
+  assign newer_epoch_o = '0;
+  assign stable_o      = 1'b1;
+
+  logic unused_control;
+  assign unused_control = ^{node_i, extent_i, override_i, removal_i, epoch_i, start_i, run_i, epoch_o};
 
   localparam int unsigned NumDims = Cfg.NumDims;
   localparam int unsigned NumSubnets = 2 * (NumDims - 1);
