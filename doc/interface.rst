@@ -138,13 +138,26 @@ Each input buffer holds 32 flits shared by the port's four VCs. Both ends apply 
 
 - Each VC owns two reserved slots. The other 24 form a shared pool.
 - For each VC the sender keeps ``out[v]``, the flits sent and not yet credited. The pool in use is the sum over VCs of ``max(0, out[v] - 2)``.
-- A flit on VC ``v`` can be sent when ``out[v] < 2``, or when the pool in use is below 24 and the pool has been initialized.
+- A flit on VC ``v`` can be sent when ``out[v] < 2``, or when the pool has been initialized and ``max(0, out[v] - 2) < 2 * (24 - pool in use)``. A VC therefore takes a pool slot only while its own share of the pool is below twice the free pool, which also keeps the pool in use below 24.
 - The receiver returns one credit, ``credit.valid`` with ``credit.vc``, for each flit that leaves its buffer. At most one credit per port is returned per cycle.
 - Flits left in a VC from before the link came up return no credit, because the sender cleared its counts. A VC returns credits again once it has been empty since the link came up, which is also when its credit-init bit is driven.
 
-One VC can therefore hold 26 slots. The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. Several VCs streaming together use the whole buffer and keep the link at one flit per cycle. A single VC streaming alone without end is limited to 26 flits per 28 cycles. The buffer size and the reservation are fixed by the requirements, so this limit is stated here rather than designed out.
+The share limit binds only the sender. The receiver places each flit in its VC's reserved slots or in the pool exactly as above, so it needs no knowledge of the limit.
 
-The pool is shared by both classes. When one class is blocked at a node, its worms can fill the pool of every link into that node, and each VC of the other class is then left with its two reserved slots. That class keeps moving at no less than two flits per VC per credit loop, which is the guarantee the two classes give each other. Because each class also ejects one packet at a time, one slow worm can set the delivery rate of its class at a node for as long as it lasts.
+The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. A VC alone on a link can hold 18 slots (16 of them in the pool). A 17-flit packet needs 17 slots before its first credit can return, so on an idle mesh it leaves at one flit per cycle. VCs streaming together without end on one link are limited as follows.
+
+=====================  ===============  ===========================
+VCs streaming on link  slots per VC     flits per 28-cycle loop
+=====================  ===============  ===========================
+1                      18               18 (0.643 per cycle)
+2                      12               24 (0.857 per cycle)
+3                      9                27 (0.964 per cycle)
+4                      8                28 (full rate)
+=====================  ===============  ===========================
+
+We accept the lower rate of one or two VCs streaming alone, because without the limit a VC blocked downstream keeps the whole pool and leaves every other VC of the link its two reserved slots per loop.
+
+The pool is shared by both classes. A blocked VC keeps the slots it holds, but it takes no new pool slot once its share reaches twice the free pool. One blocked VC therefore holds at most 16 pool slots, and two blocked VCs at most 22 (one takes 16 while alone, and the other can then take 6). When both VCs of one class are blocked, each VC of the other class keeps its two reserved slots, and the class can still take the last two pool slots. The other class thus moves at least six flits per credit loop on the link, and each of its VCs at least two, which is the guarantee the two classes give each other. Three blocked VCs can hold the whole pool. Because each class also ejects one packet at a time, one slow worm can set the delivery rate of its class at a node for as long as it lasts.
 
 A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot.
 
