@@ -440,38 +440,132 @@ While ``rst_ni`` is low the router drives no flit, credit or sideband valid and 
 Registers
 =========
 
-The APB port is 32 bits wide with 12 address bits and no wait states (``pready`` is high in the access phase). Writes to read-only registers are ignored. An access to an unmapped address completes with ``pslverr`` high and returns zero. ``pstrb`` is ignored.
+The registers sit on a 32-bit APB port with 12 address bits. Every transfer completes in its access phase (``pready`` is high, no wait states) and ``pstrb`` is ignored. A read returns the register as it stands at the start of the access phase. A write takes effect at the end of the access phase, so the next transfer sees it. ``prdata`` is zero outside the access phase of a read.
 
-===========  =================  ======  ==============================================================
-offset       name               access  content
-===========  =================  ======  ==============================================================
-0x000        ``ID``             RO      0x5352_0001
-0x004        ``BUILD``          RO      bits 3:0 ``NumDims``, 11:4 buffer depth
-0x008        ``STRAPS``         RO      bits 15:0 ``node_i``, 31:16 ``extent_i``
-0x00C        ``LINK``           RO      bit ``port - 1``: ``link_up_i``
-0x010        ``EPOCH``          RO      bits 3:0 ``active``, 7:4 ``target``, 11:8 ``route``, 13:12 phase (0 idle, 1 labeling, 2 draining), 16 ``epoch_change_o``
-0x014        ``LABEL``          RO      own active label per subnetwork, 2 bits each from bit 0 (0 safe, 1 unsafe, 2 faulty)
-0x018        ``OVERRIDE``       RW      bit ``port - 1``: the neighbor on that port is faulty
-0x01C        ``REMOVAL``        RW      bit 0 node-removal command (RW), bit 1 removal complete (RO)
-0x020        ``RECORD_COUNT``   RO      records in the queue
-0x024        ``RECORD_LOST``    RO      records dropped on overflow, saturating 32-bit count
-0x028        ``RECORD_LOW``     RO      front record bits 15:0 ``dst``, 31:16 ``src``, zero when the queue is empty
-0x02C        ``RECORD_HIGH``    RO      front record bits 15:0 ``tag``, 19:16 ``epoch``, 21:20 ``vc``, 25:22 ``port``, 28:26 kind, 31 valid
-0x030        ``RECORD_POP``     WO      any write removes the front record, no effect when empty
-0x040        ``IRQ_STATUS``     W1C     bit 0 ``EPOCH`` (an epoch became active), 1 ``RECORD`` (a record entered the queue), 2 ``OVERFLOW``, 3 ``REMOVED``
-0x044        ``IRQ_ENABLE``     RW      one enable per ``IRQ_STATUS`` bit
-0x100+8p     ``FLIT_IN[p]``     RO      flits taken on network port ``p``, wrapping 32-bit count
-0x104+8p     ``FLIT_OUT[p]``    RO      flits sent on network port ``p``, wrapping 32-bit count
-0x200+4p     ``ERRORS[p]``      RO      records pushed or dropped with port ``p`` (0 to N), wrapping 32-bit count
-===========  =================  ======  ==============================================================
+An address is mapped only when it is one of the offsets below for the build, so an unaligned address is unmapped. An access to an unmapped address completes with ``pslverr`` high, changes nothing and returns zero. Writes to read-only registers and fields are ignored, a read of ``RECORD_POP`` returns zero, and bits not listed read as zero. None of these raises ``pslverr``.
 
-``p`` in the flit counter offsets is the network port number, 1 to N, so offsets 0x100 and 0x104 are unmapped. ``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It is driven from a register, so it follows the status by one cycle.
+===========  =================  ======  ===========  ==============================================================
+offset       name               access  reset        content
+===========  =================  ======  ===========  ==============================================================
+0x000        ``ID``             RO      0x5352_0001  block identity
+0x004        ``BUILD``          RO      build        bits 3:0 ``NumDims``, 11:4 ``BufDepth``
+0x008        ``STRAPS``         RO      pins         bits 15:0 ``node_i``, 31:16 ``extent_i``
+0x00C        ``LINK``           RO      pins         bit ``port - 1``: ``link_up_i``
+0x010        ``EPOCH``          RO      controller   epoch state (table below)
+0x014        ``LABEL``          RO      controller   own active label of subnetwork ``s`` in bits ``2s+1:2s`` (0 safe, 1 unsafe, 2 faulty)
+0x018        ``OVERRIDE``       RW      0            bit ``port - 1``: the neighbor on that port is faulty
+0x01C        ``REMOVAL``        RW      0            bit 0 node-removal command, bit 1 removal complete (read-only)
+0x020        ``RECORD_COUNT``   RO      0            records in the queue, 0 to ``RecordDepth``
+0x024        ``RECORD_LOST``    RO      0            records dropped on overflow, 32-bit count saturating at 0xFFFF_FFFF
+0x028        ``RECORD_LOW``     RO      0            front record bits 15:0 ``dst``, 31:16 ``src``
+0x02C        ``RECORD_HIGH``    RO      0            front record kind, port, VC, epoch and tag (table below)
+0x030        ``RECORD_POP``     WO      none         a write of any value removes the front record
+0x040        ``IRQ_STATUS``     W1C     0            interrupt status, bits 3:0 (table below)
+0x044        ``IRQ_ENABLE``     RW      0            bit ``i`` enables ``IRQ_STATUS`` bit ``i``, bits 3:0
+0x100+8p     ``FLIT_IN[p]``     RO      0            flits received on network port ``p``, wrapping 32-bit count
+0x104+8p     ``FLIT_OUT[p]``    RO      0            flits sent on network port ``p``, wrapping 32-bit count
+0x200+4p     ``ERRORS[p]``      RO      0            packet records of port ``p``, wrapping 32-bit count
+===========  =================  ======  ===========  ==============================================================
 
-Where two events meet on one register in the same cycle:
+``p`` is the port number. It runs from 1 to N for the flit counters, so offsets 0x100 and 0x104 are unmapped, and from 0 to N for ``ERRORS``. The 3D build therefore maps 0x108 to 0x134 and 0x200 to 0x218, and the 4D build 0x108 to 0x144 and 0x200 to 0x220. ``LABEL`` holds 4 subnetworks in 3D and 6 in 4D, numbered as in Planes, networks and VCs. ``EPOCH`` and ``LABEL`` show the reconfiguration controller's state and have no reset value of their own.
 
-- A counter read returns the value before any increment in that cycle.
-- An ``IRQ_STATUS`` write of one to a bit and a new event for that bit in the same cycle leave the bit set.
-- A ``RECORD_POP`` write and a record entering the queue in the same cycle both take effect. When the queue was empty, the entering record stays.
-- A ``RECORD_POP`` write to a full queue in the cycle a record is offered makes room first, so that record is not dropped.
-- An ``OVERRIDE`` write that changes the value during labeling or draining starts the next epoch, as any local trigger. A write of the same value is no trigger.
-- ``RECORD_LOW`` and ``RECORD_HIGH`` read between two pops describe the same record.
+``EPOCH`` fields:
+
+=====  ==================  ============================================
+bits   field               meaning
+=====  ==================  ============================================
+3:0    ``active``          epoch the router runs
+7:4    ``target``          newest epoch started
+11:8   ``route``           epoch carried by routes computed now
+13:12  phase               0 idle, 1 labeling, 2 draining
+16     ``epoch_change_o``  the output pin
+=====  ==================  ============================================
+
+``RECORD_HIGH`` fields, with the record fields of Fault records:
+
+=====  =========  =================================================================
+bits   field      meaning
+=====  =========  =================================================================
+15:0   ``tag``    NI packet tag
+19:16  ``epoch``  epoch of the record
+21:20  ``vc``     ``{class, vc}``
+25:22  ``port``   port number
+28:26  kind       0 routing failure, 1 cut, 2 unconfirmed, 3 truncation, 4 epoch change
+31     valid      the queue holds a record
+=====  =========  =================================================================
+
+``RECORD_LOW`` and ``RECORD_HIGH`` read zero while the queue is empty.
+
+``IRQ_STATUS`` bits:
+
+===  ============  ==============================================
+bit  name          set when
+===  ============  ==============================================
+0    ``EPOCH``     the router runs a new epoch
+1    ``RECORD``    a record enters the queue
+2    ``OVERFLOW``  a record is dropped because the queue is full
+3    ``REMOVED``   ``REMOVAL`` bit 1 rises
+===  ============  ==============================================
+
+Fault control
+-------------
+
+Software marks a neighbor faulty by setting its ``OVERRIDE`` bit. A write that changes the value is a local trigger (see Epoch phases), and the labels of the epoch it starts treat the marked neighbors as faulty. A write of the value already held is no trigger.
+
+Setting ``REMOVAL`` bit 0 starts the node removal (see Node removal). Bit 1 reads one from the time the removal is complete until the command is cleared. A write of the command value already held changes nothing.
+
+Records and counters
+--------------------
+
+Software drains the record queue by reading ``RECORD_HIGH``, then ``RECORD_LOW`` when the valid bit is set, and then writing ``RECORD_POP``. A record stays at the front until it is popped, so the two reads describe the same record. ``RECORD_HIGH`` must be read first because a record can enter an empty queue between the two reads.
+
+``ERRORS[p]`` counts the packet records (kinds 0 to 3) whose port is ``p``, both those that enter the queue and those dropped on overflow. We leave epoch-change records out because they report no fault. ``FLIT_IN[p]`` counts the cycles in which ``flit_i`` of port ``p`` is valid while its ``link_up_i`` is high, and ``FLIT_OUT[p]`` the flits sent on the port (see Link contract).
+
+Interrupt
+---------
+
+``irq_o`` is driven from a register. It is high in cycle ``t + 1`` exactly when some bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE`` in cycle ``t``. A status bit is set from the cycle after its event and stays set until software writes one to it. ``IRQ_ENABLE`` resets to zero, so ``irq_o`` stays low until software enables a source.
+
+Bus reset
+---------
+
+While ``rst_ni`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no transfer is accepted. Every register takes its reset value. A transfer whose access phase is the first cycle after reset completes normally.
+
+Events in the same cycle
+------------------------
+
+Where two events meet on one register or field in the same cycle:
+
+- A counter read returns the value before the increment of that cycle, and the increment is kept.
+- An ``IRQ_STATUS`` write of one to a bit and a new event for that bit leave the bit set.
+- A ``RECORD_POP`` write reaches the reconfiguration controller in the cycle after its access phase. There a pop and a record entering the queue in the same cycle both take effect. When the queue was empty, the entering record stays. When the queue was full, the pop makes room first, so the record offered in that cycle is not dropped. A pop of an empty queue has no effect.
+- The result of a ``RECORD_POP`` write is seen by the next transfer in ``RECORD_COUNT``, ``RECORD_LOW`` and ``RECORD_HIGH``.
+- An ``OVERRIDE`` write that changes the value during labeling or draining starts epoch ``target + 1`` from scratch, as any local trigger does, and its labels use the new value.
+
+Register block
+--------------
+
+Inside the router, ``sr_regs`` drives ``sr_ctrl_cmd_t`` to the label engine and the reconfiguration controller and takes ``sr_ctrl_status_t`` from the controller. Every command field comes from a register.
+
+=======================  ==========================================================================
+command field            value
+=======================  ==========================================================================
+``fault_override``       ``OVERRIDE``, bit ``n`` for port ``n + 1``, zero above the build's ports
+``override_write``       high for one cycle after the access phase of a write that changes ``OVERRIDE``, with the new value on ``fault_override``
+``removal``              ``REMOVAL`` bit 0
+``record_pop``           high for one cycle after the access phase of every ``RECORD_POP`` write
+=======================  ==========================================================================
+
+================================================  ==========================================================================
+status field                                      use
+================================================  ==========================================================================
+``epoch``, ``epoch_change``, ``label``            ``EPOCH`` and ``LABEL``
+``removal_done``                                  ``REMOVAL`` bit 1, its rise sets ``REMOVED``
+``record_valid``, ``record``, ``record_count``    ``RECORD_HIGH``, ``RECORD_LOW`` and ``RECORD_COUNT``
+``epoch_run``                                     one-cycle pulse, sets ``EPOCH``
+``record_push``                                   one-cycle pulse, sets ``RECORD``
+``record_drop``                                   one-cycle pulse, sets ``OVERFLOW`` and counts in ``RECORD_LOST``
+``event_port``, ``event_kind``                    port and kind of the record pushed or dropped, counted in ``ERRORS``
+================================================  ==========================================================================
+
+``record_push`` and ``record_drop`` are never high in the same cycle, because a record is dropped only while the queue is full and then none enters. The controller shows a pop in its record fields from the cycle after the ``record_pop`` pulse.
