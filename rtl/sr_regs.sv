@@ -70,7 +70,7 @@ module sr_regs
   logic status_write;
   logic enable_write;
 
-  // A transfer is only accepted out of reset, and pready follows
+  // Gated by the reset, so no transfer is taken while in reset
   assign access = rst_ni && apb_req_i.psel && apb_req_i.penable;
   assign write = access && apb_req_i.pwrite;
 
