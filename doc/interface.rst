@@ -365,10 +365,20 @@ Every route a router computes carries ``route`` of its epoch state in the header
 - A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
 
+We add these rules for the input ports:
+
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor carry their epochs in order, so each input VC counts its queued heads and how many of the oldest are old. When ``target`` changes, every head already held counts as old until it is allocated or re-routed, whatever its epoch.
+- A re-route recomputes the route for this router with the arrival port of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. At the local input the head is re-routed as fresh.
+- The own word describes the route epoch in idle and draining. While labeling it already describes ``target``, so a head that needs a re-route then waits at the front of its VC, with no VC request, until the phase is draining or idle.
+- An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
+- The ``epoch`` written into a forwarded head is ``route`` of the cycle in which its next-hop routes were computed, the cycle after its decode or re-route, because those routes read the neighbor words of that epoch.
+
 Epoch-change indication
 -----------------------
 
 ``epoch_change_o`` rises in the cycle after the router leaves idle and falls in the cycle after the router is idle and its own ``settled`` count equals the mesh diameter. While it is high, the local input takes no ordered head (a packet already started completes). An unordered head is taken as usual.
+
+``inject_ready_o`` is a register and cannot look at the offered flit. So while ``epoch_change_o`` is high, and in the first cycle after it falls, a channel between packets raises ``inject_ready_o`` only in the cycle after the NI offered an unordered head on it. The NI must therefore keep offering a head until it is taken.
 
 A router's ``settled`` count is zero outside idle. In idle it is one more than the lowest ``settled`` among the last words from its live neighbors, counting as zero a neighbor whose word has another epoch, and it is capped at the diameter. A router with no live link advertises the diameter.
 
@@ -385,6 +395,13 @@ In the first cycle in which ``link_up_i`` of an output port is low, every output
 - If its head was sent, the packet is cut. The input VC that fed it drops the rest of the packet's flits up to and including the tail as they arrive, returns their credits, and pushes one cut record. The neighbor appends a poisoned tail (see the receiver below).
 - If its head was not sent, the packet stays whole in its input VC with its head at the front and is allocated again, possibly on its other candidate. Nothing is recorded.
 
+The input VC sees ``port_up`` of its output port through a register, so it acts one cycle late, except where it confirms a flit on the pins:
+
+- A head read in cycle ``t`` is sent when its port is up in ``t + 1``. Otherwise its slot is kept and the VC's front returns to it in ``t + 1``. A flit of the same VC read in ``t + 1`` is read again later, and a head queued behind the packet is not decoded in ``t + 1``.
+- A VC that holds an output VC and has not read its head returns to waiting in the cycle after it sees the port down.
+- A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
+- A waiting head does not request a candidate whose port is down, and prefers the other candidate.
+
 The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency`` cycles before the link fell, because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
 
 Link down at the receiver
@@ -393,6 +410,8 @@ Link down at the receiver
 In the first cycle in which ``link_up_i`` of an input port is low, every input VC of the port that holds a packet whose tail has not arrived gets a poisoned tail. It is sent after the last flit received, as a tail flit with ``poison`` set and zero data, and follows the packet to the NI. It needs no buffer slot, so it is sent even when the VC holds no flit. One truncation record is pushed per such packet. A packet that is already being sunk stops without a poisoned tail or a second record.
 
 A head whose tail has not arrived when its link falls is truncated in the same way, whether or not it has been allocated.
+
+The poisoned tail is read through the switch like any flit of its VC, and returns no credit. A packet being sunk (routing failure or cut) whose tail will not arrive ends with its last flit received. The VC's credit-init bit stays low until its poisoned tail has been sent and its truncation record taken, so the next packet on the VC never needs a second truncation record while the first waits.
 
 Node removal
 ------------
@@ -415,6 +434,8 @@ kind              pushed by                 ``port`` and ``vc``         ``src``,
 ================  ========================  ==========================  ==============================
 
 ``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
+
+Each input VC keeps at most one packet record (routing failure or cut) and one truncation record. The port offers them one at a time, truncations first and then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
 
 Protocol model
 --------------

@@ -11,11 +11,13 @@ module sr_input_buffer
     input logic clk_i,
     input logic rst_ni,
 
-    input sr_coords_t                    node_i,
-    input sr_coords_t                    extent_i,
-    input sr_sb_word_t [NumNetPorts-1:0] neighbor_word_i,
-    input logic        [   NumPorts-1:0] port_up_i,
-    input sr_epoch_t                     epoch_i,
+    input sr_coords_t                        node_i,
+    input sr_coords_t                        extent_i,
+    input sr_sb_word_t                       own_word_i,
+    input sr_sb_word_t     [NumNetPorts-1:0] neighbor_word_i,
+    input logic            [   NumPorts-1:0] port_up_i,
+    input sr_epoch_state_t                   epoch_i,
+    input logic                              link_up_i,
 
     // Stage 1, registered here
     input  sr_flit_t              flit_i,
@@ -30,7 +32,14 @@ module sr_input_buffer
     input  sr_va_grant_t [NumVcs-1:0] va_grant_i,
     output sr_sa_req_t   [NumVcs-1:0] sa_req_o,
     input  sr_st_grant_t              st_grant_i,
-    output sr_flit_t                  st_flit_o
+    output sr_flit_t                  st_flit_o,
+
+    // Fault path
+    output logic           [NumVcs-1:0] drain_o,
+    output logic                        empty_o,
+    output logic           [NumVcs-1:0] poison_o,
+    output sr_record_req_t              record_o,
+    input  logic                        record_ready_i
 );
 
   localparam int unsigned Depth = Cfg.BufDepth;
@@ -132,10 +141,31 @@ module sr_input_buffer
     end
   end
 
+  // LINK AND PORT STATE
+
+  logic                link_up_q;
+  logic                link_drop;
+  logic [NumPorts-1:0] port_up_q;
+
+  // Ports are seen down a cycle late, which keeps the link pins off the request path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      port_up_q <= '0;
+    end else begin
+      link_up_q <= link_up_i;
+      port_up_q <= port_up_i;
+    end
+  end
+
+  assign link_drop = link_up_q && !link_up_i;
+
   // HEAD DECODE
 
   logic       [     NumVcs-1:0] vc_idle;
   logic       [     NumVcs-1:0] vc_sink;
+  logic       [     NumVcs-1:0] decode_ok;
+  logic       [     NumVcs-1:0] rewind;
   logic       [     NumVcs-1:0] front_ready;
   logic       [     NumVcs-1:0] tail_read;
   logic       [     NumVcs-1:0] behind_tail;  // head queued behind the tail read now
@@ -153,6 +183,7 @@ module sr_input_buffer
   logic                         pref;
   logic                         favor_front_q;  // bypass won over a waiting front last cycle
   logic                         toggle_q;
+  logic                         reroute_apply;
 
   // A head queued behind a tail is decoded in the cycle that tail is read, from the
   // header array at the tail's next pointer, or from the input register when it has
@@ -160,18 +191,19 @@ module sr_input_buffer
   // cycle, and the decode overwrites it only at the clock edge.
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      tail_read[v] = read[v] && front_ctrl[v].tail;
+      tail_read[v] = read[v] && front_ctrl[v].tail && (unread_q[v] != '0);
       behind_tail[v] = tail_read[v] && (unread_q[v] > CountWidth'(1));
       behind_in_stage[v] = tail_read[v] && (unread_q[v] == CountWidth'(1)) && incoming[v] &&
           stage_q.head;
       front_ready[v] = vc_idle[v] && (unread_q[v] != '0) && front_ctrl[v].head;
       if (behind_tail[v] || behind_in_stage[v]) front_ready[v] = 1'b1;
+      front_ready[v] = front_ready[v] && decode_ok[v];
       queued_slot[v] = vc_idle[v] ? front_q[v] : front_next[v];
     end
   end
 
   assign bypass_ready = stage_q.valid && stage_q.head && vc_idle[stage_q.vc] &&
-      (unread_q[stage_q.vc] == '0);
+      (unread_q[stage_q.vc] == '0) && decode_ok[stage_q.vc];
 
   always_comb begin
     front_vc = '0;
@@ -182,22 +214,103 @@ module sr_input_buffer
 
   // An empty VC decodes its head straight from the input register. A queued head that
   // lost to such a bypass decodes first in the next cycle, so it cannot be starved.
+  // A re-route result takes the decode slot, and the head it displaces stays queued.
   assign use_front = (|front_ready) && (!bypass_ready || favor_front_q);
-  assign decode_valid = use_front || bypass_ready;
+  assign decode_valid = (use_front || bypass_ready) && !reroute_apply;
   assign decode_vc = use_front ? front_vc : stage_q.vc;
   assign header_from_stage = !use_front || behind_in_stage[front_vc];
   assign header = sr_header_t'(header_from_stage ? stage_q.data[HeaderWidth-1:0] : front_header);
   assign pref = header.route.equal && (&header.route.cand_valid) && toggle_q;
 
-  // The rest of the header crosses the router in the data RAM
-  logic unused_header;
-  assign unused_header = ^{header.tag, header.epoch, header.msg_class, header.src};
-
+  // A rewind keeps the VC on its packet, so a head behind that packet's tail waits
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      decode[v] = decode_valid && (decode_vc == VcWidth'(v));
+      decode[v] = decode_valid && (decode_vc == VcWidth'(v)) && !rewind[v];
     end
   end
+
+  // RE-ROUTE
+
+  logic       [ NumVcs-1:0] reroute_req;
+  sr_header_t [ NumVcs-1:0] vc_info;
+  logic                     reroute_busy_q;
+  logic                     reroute_done_q;
+  logic       [VcWidth-1:0] reroute_vc_q;
+  sr_header_t               reroute_info_q;
+  sr_route_t                reroute_route_q;
+  sr_route_t                reroute_route;
+  logic       [VcWidth-1:0] reroute_pick;
+  logic                     reroute_allowed;
+  logic                     reroute_pref;
+
+  always_comb begin
+    reroute_pick = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (reroute_req[v]) reroute_pick = VcWidth'(v);
+    end
+  end
+
+  // The own word describes the route epoch except while labeling, when it already
+  // advertises the target, so a re-route waits for the labels to settle
+  assign reroute_allowed = own_word_i.epoch == epoch_i.route;
+  assign reroute_apply = reroute_done_q && reroute_req[reroute_vc_q];
+  assign reroute_pref = reroute_route_q.equal && (&reroute_route_q.cand_valid) && toggle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reroute_busy_q  <= 1'b0;
+      reroute_done_q  <= 1'b0;
+      reroute_vc_q    <= '0;
+      reroute_info_q  <= '0;
+      reroute_route_q <= '0;
+    end else if (!reroute_busy_q) begin
+      if ((|reroute_req) && reroute_allowed) begin
+        reroute_busy_q <= 1'b1;
+        reroute_vc_q   <= reroute_pick;
+        reroute_info_q <= vc_info[reroute_pick];
+      end
+    end else if (!reroute_done_q) begin
+      reroute_done_q  <= reroute_allowed;
+      reroute_busy_q  <= reroute_allowed;
+      reroute_route_q <= reroute_route;
+    end else begin
+      reroute_busy_q <= 1'b0;
+      reroute_done_q <= 1'b0;
+    end
+  end
+
+  // The one route computation of this router for its own heads
+  sr_route_compute #(
+      .Cfg(Cfg)
+  ) u_reroute (
+      .node_i       (node_i),
+      .extent_i     (extent_i),
+      .arrive_port_i(PortIndex),
+      .fresh_i      (PortIndex == PortLocal),
+      .dst_i        (reroute_info_q.dst),
+      .plane_i      (reroute_info_q.route.plane),
+      .net_i        (reroute_info_q.route.net),
+      .ordered_i    (reroute_info_q.ordered),
+      .suspect_i    (reroute_info_q.route.suspect && (PortIndex != PortLocal)),
+      .usable_i     (own_word_i.usable),
+      .alive_i      (own_word_i.alive),
+      .route_o      (reroute_route)
+  );
+
+  logic unused_own_word;
+  assign unused_own_word = ^{own_word_i.label, own_word_i.stability, own_word_i.removal,
+                             own_word_i.reserved, own_word_i.settled, reroute_info_q.src,
+                             reroute_info_q.tag, reroute_info_q.age, reroute_info_q.epoch,
+                             reroute_info_q.msg_class, reroute_info_q.route.sink,
+                             reroute_info_q.route.equal, reroute_info_q.route.cand_valid,
+                             reroute_info_q.route.cand_port};
+
+  // Decode inputs, from the header or from the re-route
+  sr_route_t decode_route;
+  logic      decode_pref;
+
+  assign decode_route = reroute_apply ? reroute_route_q : header.route;
+  assign decode_pref  = reroute_apply ? reroute_pref : pref;
 
   // NEXT-HOP ROUTES
 
@@ -214,9 +327,20 @@ module sr_input_buffer
       favor_front_q <= 1'b0;
       toggle_q      <= 1'b0;
     end else begin
-      rc_valid_q    <= decode_valid;
+      rc_valid_q    <= (|decode) || reroute_apply;
       favor_front_q <= bypass_ready && !use_front && (|front_ready);
-      if (decode_valid) begin
+      if (reroute_apply) begin
+        rc_vc_q <= reroute_vc_q;
+        rc_input_q <= '{
+            dst: reroute_info_q.dst,
+            ordered: reroute_info_q.ordered,
+            suspect: reroute_route_q.suspect,
+            plane: reroute_route_q.plane,
+            net: reroute_route_q.net,
+            cand_port: reroute_route_q.cand_port
+        };
+        if (reroute_route_q.equal) toggle_q <= !toggle_q;
+      end else if (|decode) begin
         rc_vc_q <= decode_vc;
         rc_input_q <= '{
             dst: header.dst,
@@ -229,6 +353,14 @@ module sr_input_buffer
         if (header.route.equal) toggle_q <= !toggle_q;
       end
     end
+  end
+
+  // Routes take the words of the route epoch, and the epoch goes with them
+  sr_epoch_t rc_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rc_epoch_q <= '0;
+    else rc_epoch_q <= epoch_i.route;
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_next_route
@@ -263,28 +395,82 @@ module sr_input_buffer
     );
   end
 
+  // CONFIRMATION
+
+  logic                      confirm_q;
+  logic       [ VcWidth-1:0] confirm_vc_q;
+  slot_t                     confirm_slot_q;
+  sr_port_t                  confirm_port_q;
+  logic                      confirm_head_q;
+  logic                      confirm_tail_q;
+  logic                      confirm_void_q;  // poisoned tail or rewound flit, no slot to free
+  logic       [ VcWidth-1:0] confirm_out_vc_q;
+  sr_coords_t                confirm_src_q;
+  sr_coords_t                confirm_dst_q;
+  logic       [TagWidth-1:0] confirm_tag_q;
+  logic       [  NumVcs-1:0] head_confirm;
+  logic                      confirm_free;
+
+  // A flit read last cycle is on the output pins now. Its slot is freed only when its
+  // port is up, or when it is not a head, because an unsent head is read again.
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      head_confirm[v] = confirm_q && !confirm_void_q && confirm_head_q &&
+          (confirm_vc_q == VcWidth'(v));
+    end
+  end
+
+  assign confirm_free = confirm_q && !confirm_void_q && !rewind[confirm_vc_q];
+
+  logic [2**PortWidth-1:0] port_up_wide;
+  logic                    confirm_up;
+
+  assign port_up_wide = (2 ** PortWidth)'(port_up_i);
+  assign confirm_up   = port_up_wide[confirm_port_q];
+
   // VC CONTROL
 
-  logic      [NumVcs-1:0]               drop;
-  logic      [NumVcs-1:0][ VcWidth-1:0] out_vc;
-  sr_route_t [NumVcs-1:0]               out_route;
-  logic      [NumVcs-1:0][AgeWidth-1:0] out_age;
+  logic           [NumVcs-1:0]               drop;
+  logic           [NumVcs-1:0]               poison_tail;
+  logic           [NumVcs-1:0][ VcWidth-1:0] out_vc;
+  sr_route_t      [NumVcs-1:0]               out_route;
+  sr_epoch_t      [NumVcs-1:0]               out_epoch;
+  logic           [NumVcs-1:0][AgeWidth-1:0] out_age;
+  sr_header_t                                stage_header;
+  sr_record_req_t [NumVcs-1:0]               packet_record;
+  sr_record_req_t [NumVcs-1:0]               trunc_record;
+  logic           [NumVcs-1:0]               packet_take;
+  logic           [NumVcs-1:0]               trunc_take;
+  logic           [NumVcs-1:0]               vc_busy;
+
+  assign stage_header = sr_header_t'(stage_q.data[HeaderWidth-1:0]);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
     sr_input_vc #(
-        .Cfg(Cfg),
-        .Vc (VcWidth'(v))
+        .Cfg      (Cfg),
+        .PortIndex(PortIndex),
+        .Vc       (VcWidth'(v))
     ) u_vc (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
-        .decode_i          (decode[v]),
-        .route_i           (header.route),
-        .age_i             (header.age),
-        .pref_i            (pref),
+        .epoch_i           (epoch_i),
+        .port_up_i         (port_up_q),
+        .arrive_i          (incoming[v]),
+        .arrive_head_i     (stage_q.head),
+        .arrive_tail_i     (stage_q.tail),
+        .arrive_header_i   (stage_header),
+        .link_drop_i       (link_drop),
+        .decode_i          (decode[v] || (reroute_apply && reroute_vc_q == VcWidth'(v))),
+        .redecode_i        (reroute_apply && reroute_vc_q == VcWidth'(v)),
+        .route_i           (decode_route),
+        .header_i          (header),
+        .pref_i            (decode_pref),
         .idle_o            (vc_idle[v]),
         .sink_o            (vc_sink[v]),
+        .decode_ok_o       (decode_ok[v]),
         .next_route_valid_i(rc_valid_q && (rc_vc_q == VcWidth'(v))),
         .next_route_i      (next_route),
+        .next_epoch_i      (rc_epoch_q),
         .unread_i          (unread_q[v]),
         .incoming_i        (incoming[v]),
         .front_tail_i      (front_ctrl[v].tail),
@@ -293,9 +479,23 @@ module sr_input_buffer
         .sa_req_o          (sa_req_o[v]),
         .read_i            (read[v]),
         .drop_i            (drop[v]),
+        .poison_tail_o     (poison_tail[v]),
         .out_vc_o          (out_vc[v]),
         .out_route_o       (out_route[v]),
-        .age_o             (out_age[v])
+        .out_epoch_o       (out_epoch[v]),
+        .age_o             (out_age[v]),
+        .head_confirm_i    (head_confirm[v]),
+        .head_sent_i       (confirm_up),
+        .rewind_o          (rewind[v]),
+        .reroute_req_o     (reroute_req[v]),
+        .info_o            (vc_info[v]),
+        .packet_record_o   (packet_record[v]),
+        .packet_take_i     (packet_take[v]),
+        .trunc_record_o    (trunc_record[v]),
+        .trunc_take_i      (trunc_take[v]),
+        .drain_o           (drain_o[v]),
+        .busy_o            (vc_busy[v]),
+        .poison_o          (poison_o[v])
     );
   end
 
@@ -303,17 +503,20 @@ module sr_input_buffer
 
   slot_t                          read_slot;
   ctrl_t                          read_ctrl;
+  logic                           read_void;
   logic       [FlitDataWidth-1:0] read_data;
   sr_header_t                     read_header;
 
   assign read_slot = front_q[read_vc];
   assign read_ctrl = ctrl_q[read_slot];
+  assign read_void = st_grant_i.valid && poison_tail[read_vc];
 
-  // An ejected head keeps the route of this router
+  // An ejected head keeps the route of this router. A poisoned tail has no slot and
+  // carries zero data.
   always_comb begin
     read_header       = sr_header_t'(read_data[HeaderWidth-1:0]);
     read_header.route = out_route[read_vc];
-    read_header.epoch = epoch_i;
+    read_header.epoch = out_epoch[read_vc];
     read_header.age   = out_age[read_vc];
 
     st_flit_o.valid   = st_grant_i.valid;
@@ -324,6 +527,12 @@ module sr_input_buffer
     st_flit_o.data    = read_data;
     if (read_ctrl.head && st_grant_i.port != PortLocal) begin
       st_flit_o.data[HeaderWidth-1:0] = read_header;
+    end
+    if (read_void) begin
+      st_flit_o.head   = 1'b0;
+      st_flit_o.tail   = 1'b1;
+      st_flit_o.poison = 1'b1;
+      st_flit_o.data   = '0;
     end
   end
 
@@ -351,29 +560,34 @@ module sr_input_buffer
       .read_data_o (front_header)
   );
 
-  // CONFIRMATION
-
-  logic                confirm_q;
-  logic  [VcWidth-1:0] confirm_vc_q;
-  slot_t               confirm_slot_q;
-
+  // A flit read in the cycle its VC rewinds is read again later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      confirm_q      <= 1'b0;
-      confirm_vc_q   <= '0;
-      confirm_slot_q <= '0;
+      confirm_q        <= 1'b0;
+      confirm_vc_q     <= '0;
+      confirm_slot_q   <= '0;
+      confirm_port_q   <= '0;
+      confirm_head_q   <= 1'b0;
+      confirm_tail_q   <= 1'b0;
+      confirm_void_q   <= 1'b0;
+      confirm_out_vc_q <= '0;
+      confirm_src_q    <= '0;
+      confirm_dst_q    <= '0;
+      confirm_tag_q    <= '0;
     end else begin
-      confirm_q      <= st_grant_i.valid;
-      confirm_vc_q   <= read_vc;
-      confirm_slot_q <= read_slot;
+      confirm_q        <= st_grant_i.valid;
+      confirm_vc_q     <= read_vc;
+      confirm_slot_q   <= read_slot;
+      confirm_port_q   <= st_grant_i.port;
+      confirm_head_q   <= read_ctrl.head && !read_void;
+      confirm_tail_q   <= read_ctrl.tail;
+      confirm_void_q   <= read_void || rewind[read_vc];
+      confirm_out_vc_q <= out_vc[read_vc];
+      confirm_src_q    <= vc_info[read_vc].src;
+      confirm_dst_q    <= vc_info[read_vc].dst;
+      confirm_tag_q    <= vc_info[read_vc].tag;
     end
   end
-
-  // A flit read last cycle is on the output pins now, and its slot is released here.
-  // This happens even when its port went down, because this build does not yet
-  // rewind an unsent head.
-  logic unused_port_up;
-  assign unused_port_up = ^port_up_i;
 
   // SINKING
 
@@ -390,7 +604,7 @@ module sr_input_buffer
   end
 
   // A dropped flit takes the credit slot only when no sent flit needs it
-  assign drop_valid = (|drop_ready) && !confirm_q;
+  assign drop_valid = (|drop_ready) && !confirm_free;
 
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
@@ -404,9 +618,9 @@ module sr_input_buffer
   logic [VcWidth-1:0] release_vc;
   slot_t release_slot;
 
-  assign release_valid = confirm_q || drop_valid;
-  assign release_vc    = confirm_q ? confirm_vc_q : drop_vc;
-  assign release_slot  = confirm_q ? confirm_slot_q : front_q[drop_vc];
+  assign release_valid = confirm_free || drop_valid;
+  assign release_vc    = confirm_free ? confirm_vc_q : drop_vc;
+  assign release_slot  = confirm_free ? confirm_slot_q : front_q[drop_vc];
 
   assign release_o     = release_valid;
   assign release_vc_o  = release_vc;
@@ -419,7 +633,7 @@ module sr_input_buffer
 
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      advance[v]  = read[v] || drop[v];
+      advance[v]  = (read[v] && !poison_tail[v]) || drop[v];
       released[v] = release_valid && (release_vc == VcWidth'(v));
     end
   end
@@ -455,8 +669,110 @@ module sr_input_buffer
           front_q[stage_q.vc] <= write_slot;
         end
       end
+
+      // The unsent head is the front again, and a read in this cycle is undone
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        if (rewind[v]) begin
+          front_q[v]  <= confirm_slot_q;
+          unread_q[v] <= unread_q[v] + CountWidth'(incoming[v]) + CountWidth'(1);
+        end
+      end
     end
   end
+
+  // RECORDS
+
+  // A one-flit packet caught unsent has left its VC, which may already hold the next
+  // packet, so it cannot be rewound. It is reported as cut instead.
+  logic       lost;
+  logic       lost_valid_q;
+  sr_record_t lost_q;
+  logic       lost_take;
+
+  assign lost = confirm_q && !confirm_void_q && confirm_head_q && confirm_tail_q && !confirm_up;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_q <= 1'b0;
+      lost_q       <= '0;
+    end else begin
+      if (lost_take) lost_valid_q <= 1'b0;
+      if (lost) begin
+        lost_valid_q <= 1'b1;
+        lost_q <= '{
+            kind: RecordCut,
+            port: confirm_port_q,
+            vc: confirm_out_vc_q,
+            epoch: '0,
+            tag: confirm_tag_q,
+            src: confirm_src_q,
+            dst: confirm_dst_q
+        };
+      end
+    end
+  end
+
+  logic       record_valid_q;
+  sr_record_t record_q;
+  logic       record_load;
+  logic       record_found;
+  sr_record_t record_next;
+
+  // Truncations first, then packet records, lowest VC first
+  always_comb begin
+    record_found = 1'b0;
+    record_next  = '0;
+    packet_take  = '0;
+    trunc_take   = '0;
+    lost_take    = 1'b0;
+    record_load  = !record_valid_q || record_ready_i;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (packet_record[v].valid) begin
+        record_found = 1'b1;
+        record_next  = packet_record[v].record;
+        packet_take  = NumVcs'(1) << v;
+      end
+    end
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (trunc_record[v].valid) begin
+        record_found = 1'b1;
+        record_next  = trunc_record[v].record;
+        packet_take  = '0;
+        trunc_take   = NumVcs'(1) << v;
+      end
+    end
+    if (lost_valid_q) begin
+      record_found = 1'b1;
+      record_next  = lost_q;
+      packet_take  = '0;
+      trunc_take   = '0;
+      lost_take    = 1'b1;
+    end
+    if (!record_load) begin
+      packet_take = '0;
+      trunc_take  = '0;
+      lost_take   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+      record_q       <= '0;
+    end else if (record_load) begin
+      record_valid_q <= record_found;
+      if (record_found) record_q <= record_next;
+    end
+  end
+
+  // The epoch of a record is the one active when it is taken
+  always_comb begin
+    record_o.valid        = record_valid_q;
+    record_o.record       = record_q;
+    record_o.record.epoch = epoch_i.active;
+  end
+
+  assign empty_o = (held_q == '0) && !stage_q.valid && (vc_busy == '0);
 
   // ASSERTIONS
 
@@ -478,6 +794,39 @@ module sr_input_buffer
 
   ReadOrDrop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (read & drop) == '0);
+
+  NoFlitWhileLinkDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_i.valid |-> link_up_i);
+
+  RecordHeldUntilReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_o.valid && !record_ready_i |=> record_o.valid && $stable(
+      record_q
+  ));
+
+  OneRecordTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {packet_take, trunc_take, lost_take}
+  ));
+
+  LostRecordSlotFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost |-> !lost_valid_q || lost_take);
+
+  UnsentHeadRewoundOrReported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      confirm_q && !confirm_void_q && confirm_head_q && !confirm_up |-> lost || rewind[confirm_vc_q]);
+
+  RerouteOnlyWithOwnWord :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reroute_busy_q && !reroute_done_q |=> reroute_done_q == $past(
+      reroute_allowed
+  ));
+
+  ReroutedHeadStillWaits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_apply |-> !vc_idle[reroute_vc_q]);
+
+  EmptyNotDraining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o |-> drain_o == '0);
 
   // After a tail the next flit of an idle VC must be a head
   IdleFrontIsHead :
@@ -510,17 +859,21 @@ module sr_input_buffer
     ReleaseHasFlit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) released[v] |-> held_q[v] != '0);
 
+    RewindToHead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rewind[v] |-> confirm_q && confirm_vc_q == VcWidth'(v) && ctrl_q[confirm_slot_q].head);
+
     for (genvar c = 0; c < 2; c++) begin : g_cand_check
       // A route never sends a packet back on the port it came from
       NoReversal :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          decode[v] && header.route.cand_valid[c] && !header.route.sink && PortIndex != PortLocal
-          |-> header.route.cand_port[c] != PortIndex);
+          decode[v] && decode_route.cand_valid[c] && !decode_route.sink && PortIndex != PortLocal
+          |-> decode_route.cand_port[c] != PortIndex);
 
       CandidateInBuild :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          decode[v] && header.route.cand_valid[c] && !header.route.sink
-          |-> int'(header.route.cand_port[c]) < NumPorts);
+          decode[v] && decode_route.cand_valid[c] && !decode_route.sink
+          |-> int'(decode_route.cand_port[c]) < NumPorts);
     end
   end
   /* verilator lint_on SYNCASYNCNET */

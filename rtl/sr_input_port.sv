@@ -19,10 +19,10 @@ module sr_input_port
     input  flit_t   flit_i,
     output credit_t credit_o,
 
-    input sr_sb_word_t                   own_word_i,
-    input sr_sb_word_t [NumNetPorts-1:0] neighbor_word_i,
-    input logic        [   NumPorts-1:0] port_up_i,
-    input sr_epoch_state_t               epoch_i,
+    input sr_sb_word_t                       own_word_i,
+    input sr_sb_word_t     [NumNetPorts-1:0] neighbor_word_i,
+    input logic            [   NumPorts-1:0] port_up_i,
+    input sr_epoch_state_t                   epoch_i,
 
     input logic [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
     input logic [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
@@ -61,6 +61,7 @@ module sr_input_port
   logic [ NumVcs-1:0][CountWidth-1:0] held;
   logic                               slot_release;
   logic [VcWidth-1:0]                 slot_release_vc;
+  logic [ NumVcs-1:0]                 poison;  // poisoned tail or its record pending
 
   sr_input_buffer #(
       .Cfg      (Cfg),
@@ -70,9 +71,11 @@ module sr_input_port
       .rst_ni         (rst_ni),
       .node_i         (node_i),
       .extent_i       (extent_i),
+      .own_word_i     (own_word_i),
       .neighbor_word_i(neighbor_word_i),
       .port_up_i      (port_up_i),
-      .epoch_i        (epoch_i.route),
+      .epoch_i        (epoch_i),
+      .link_up_i      (link_up_i),
       .flit_i         (link_flit),
       .stage_valid_o  (stage_valid),
       .held_o         (held),
@@ -82,17 +85,16 @@ module sr_input_port
       .va_grant_i     (va_grant_i),
       .sa_req_o       (sa_req_o),
       .st_grant_i     (st_grant_i),
-      .st_flit_o      (st_flit_o)
+      .st_flit_o      (st_flit_o),
+      .drain_o        (drain_o),
+      .empty_o        (empty_o),
+      .poison_o       (poison),
+      .record_o       (record_o),
+      .record_ready_i (record_ready_i)
   );
 
-  // FAULT PATH
-
-  assign drain_o  = '0;
-  assign empty_o  = 1'b0;
-  assign record_o = '0;
-
-  logic unused_fault_inputs;
-  assign unused_fault_inputs = ^{own_word_i, ovc_free_i, ovc_credit_i, epoch_i, record_ready_i};
+  logic unused_ovc_state;
+  assign unused_ovc_state = ^{ovc_free_i, ovc_credit_i};
 
   // CREDIT-INIT CONDITIONS
 
@@ -105,7 +107,7 @@ module sr_input_port
 
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      vc_empty[v] = (held[v] == '0) && !stage_valid[v];
+      vc_empty[v] = (held[v] == '0) && !stage_valid[v] && !poison[v];
       vc_reserved_only[v] = int'(held[v]) + int'(stage_valid[v]) <= Reserved;
       to_pool[v] = stage_valid[v] && (int'(held[v]) >= Reserved);
     end

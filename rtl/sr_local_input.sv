@@ -9,12 +9,12 @@ module sr_local_input
     input logic clk_i,
     input logic rst_ni,
 
-    input sr_coords_t                    node_i,
-    input sr_coords_t                    extent_i,
-    input sr_sb_word_t                   own_word_i,
-    input sr_sb_word_t [NumNetPorts-1:0] neighbor_word_i,
-    input logic        [   NumPorts-1:0] port_up_i,
-    input sr_epoch_state_t               epoch_i,
+    input sr_coords_t                        node_i,
+    input sr_coords_t                        extent_i,
+    input sr_sb_word_t                       own_word_i,
+    input sr_sb_word_t     [NumNetPorts-1:0] neighbor_word_i,
+    input logic            [   NumPorts-1:0] port_up_i,
+    input sr_epoch_state_t                   epoch_i,
 
     input logic [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
     input logic [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
@@ -37,17 +37,6 @@ module sr_local_input
     output sr_record_req_t              record_o,
     input  logic                        record_ready_i
 );
-
-  // FAULT PATH
-
-  assign drain_o  = '0;
-  assign empty_o  = 1'b0;
-  assign record_o = '0;
-
-  logic unused_fault_inputs;
-  assign unused_fault_inputs = ^{ovc_free_i, ovc_credit_i, inject_enable_i, ordered_hold_i,
-                                 epoch_i, record_ready_i};
-
 
   localparam int unsigned CountWidth = $clog2(Cfg.BufDepth + 1);
   localparam int unsigned ClassDepth = Cfg.BufDepth / NumClasses;
@@ -108,11 +97,6 @@ module sr_local_input
     end
   end
 
-  logic unused_own_word;
-  assign unused_own_word = ^{own_word_i.epoch, own_word_i.label, own_word_i.stability,
-                             own_word_i.removal, own_word_i.reserved,
-                             own_word_i.settled};
-
   // WRITE ORDER
 
   // The buffer takes one flit a cycle. When both classes are taken together the
@@ -148,6 +132,8 @@ module sr_local_input
   logic [ NumVcs-1:0][CountWidth-1:0] held;
   logic                               slot_release;
   logic [VcWidth-1:0]                 slot_release_vc;
+  logic                               buffer_empty;
+  logic [ NumVcs-1:0]                 unused_poison;
 
   sr_input_buffer #(
       .Cfg      (Cfg),
@@ -157,9 +143,11 @@ module sr_local_input
       .rst_ni         (rst_ni),
       .node_i         (node_i),
       .extent_i       (extent_i),
+      .own_word_i     (own_word_i),
       .neighbor_word_i(neighbor_word_i),
       .port_up_i      (port_up_i),
-      .epoch_i        (epoch_i.route),
+      .epoch_i        (epoch_i),
+      .link_up_i      (1'b1),
       .flit_i         (write_flit),
       .stage_valid_o  (stage_valid),
       .held_o         (held),
@@ -169,8 +157,56 @@ module sr_local_input
       .va_grant_i     (va_grant_i),
       .sa_req_o       (sa_req_o),
       .st_grant_i     (st_grant_i),
-      .st_flit_o      (st_flit_o)
+      .st_flit_o      (st_flit_o),
+      .drain_o        (drain_o),
+      .empty_o        (buffer_empty),
+      .poison_o       (unused_poison),
+      .record_o       (record_o),
+      .record_ready_i (record_ready_i)
   );
+
+  assign empty_o = buffer_empty && !skid_q.valid;
+
+  logic unused_ovc_state;
+  assign unused_ovc_state = ^{ovc_free_i, ovc_credit_i};
+
+  // HEAD ADMISSION
+
+  logic [NumClasses-1:0] in_packet_q;
+  logic [NumClasses-1:0] in_packet;  // after this cycle's flit
+  logic [NumClasses-1:0] unordered_offered;
+  logic [NumClasses-1:0] allow;
+  logic                  hold;
+  logic [NumClasses-1:0] offered_ordered;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_offered
+    sr_header_t offered;
+    assign offered = sr_header_t'(inject_flit_i[c].data[HeaderWidth-1:0]);
+    assign offered_ordered[c] = offered.ordered;
+
+    logic unused_offered;
+    assign unused_offered = ^{offered.tag, offered.age, offered.route, offered.epoch,
+                              offered.msg_class, offered.src, offered.dst};
+  end
+
+  // Ready is a register, so the hold is taken from the phase a cycle ahead of
+  // ordered_hold_i. An unordered head offered during the hold is taken in the next
+  // cycle, which needs the NI to keep offering it.
+  assign hold = ordered_hold_i || (epoch_i.phase != EpochIdle);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      in_packet[c] = accept[c] ? !inject_flit_i[c].tail : in_packet_q[c];
+      unordered_offered[c] = inject_valid_i[c] && !accept[c] && inject_flit_i[c].head &&
+          !offered_ordered[c];
+      allow[c] = in_packet[c] || (inject_enable_i && (!hold || unordered_offered[c]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_packet_q <= '0;
+    else in_packet_q <= in_packet;
+  end
 
   // INJECT READY
 
@@ -187,7 +223,7 @@ module sr_local_input
       if (write_flit.valid && write_flit.vc == class_vc(c)) occupancy += 1;
       if (skid_d.valid && skid_d.vc == class_vc(c)) occupancy += 1;
       if (slot_release && (slot_release_vc == class_vc(c))) occupancy -= 1;
-      space[c] = occupancy < ClassDepth;
+      space[c] = (occupancy < ClassDepth) && allow[c];
     end
   end
 
@@ -222,15 +258,16 @@ module sr_local_input
 `ifndef SYNTHESIS
   // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
-  logic [NumClasses-1:0] in_packet_q;
+  logic hold_q;
+  logic enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_packet_q <= '0;
+      hold_q   <= 1'b0;
+      enable_q <= 1'b0;
     end else begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (accept[c]) in_packet_q[c] <= !inject_flit_i[c].tail;
-      end
+      hold_q   <= hold;
+      enable_q <= inject_enable_i;
     end
   end
 
@@ -254,6 +291,15 @@ module sr_local_input
     InjectFraming :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         accept[c] |-> inject_flit_i[c].head == !in_packet_q[c]);
+
+    // Ready for a head is raised only from a cycle with injection enabled
+    NoHeadWhileDisabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept[c] && !in_packet_q[c] |-> enable_q);
+
+    NoOrderedHeadDuringHold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept[c] && !in_packet_q[c] && hold_q |-> !offered_ordered[c]);
   end
 
   OnlyClassVcsUsed :

@@ -51,14 +51,21 @@ module tb_input_port
       .link_up_i      (link_up),
       .flit_i         (flit_in),
       .credit_o       (credit_out),
+      .own_word_i     ('{epoch: epoch, usable: own_usable, alive: own_alive, default: '0}),
       .neighbor_word_i(neighbor_word),
       .port_up_i      (port_up),
-      .epoch_i        (epoch),
+      .epoch_i        ('{phase: EpochIdle, active: epoch, target: epoch, route: epoch}),
+      .ovc_free_i     ('1),
+      .ovc_credit_i   ('1),
       .va_req_o       (va_req),
       .va_grant_i     (va_grant),
       .sa_req_o       (sa_req),
       .st_grant_i     (st_grant),
-      .st_flit_o      (st_flit)
+      .st_flit_o      (st_flit),
+      .drain_o        (),
+      .empty_o        (),
+      .record_o       (),
+      .record_ready_i (1'b1)
   );
 
   // PACKETS
