@@ -144,16 +144,16 @@ Each input buffer holds 32 flits shared by the port's four VCs. Both ends apply 
 
 The share limit binds only the sender. The receiver places each flit in its VC's reserved slots or in the pool exactly as above, so it needs no knowledge of the limit.
 
-The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. A VC alone on a link can hold 18 slots (16 of them in the pool). A 17-flit packet needs 17 slots before its first credit can return, so on an idle mesh it leaves at one flit per cycle. VCs streaming together without end on one link are limited as follows.
+The loop from a switch grant at the sender to the reuse of the same credit is 28 cycles with W = 10 for a head: two cycles to the sender's pins, W on the wire, four cycles through the receiver to the point where the flit is known to be sent onward, one cycle to the credit register, W on the wire, and one cycle in the sender's credit input register. A body flit that the receiver forwards at once spends three cycles in the receiver, so a stream runs on a 27-cycle loop. A VC alone on a link can hold 18 slots (16 of them in the pool). A 17-flit packet needs 17 slots before its first credit can return, so on an idle mesh it leaves at one flit per cycle. VCs streaming together without end on one link are limited as follows.
 
-=====================  ===============  ===========================
-VCs streaming on link  slots per VC     flits per 28-cycle loop
-=====================  ===============  ===========================
-1                      18               18 (0.643 per cycle)
-2                      12               24 (0.857 per cycle)
-3                      9                27 (0.964 per cycle)
-4                      8                28 (full rate)
-=====================  ===============  ===========================
+=====================  ============  ======================  =====================================
+VCs streaming on link  slots per VC  slots on the link       flits per cycle, 27-cycle loop
+=====================  ============  ======================  =====================================
+1                      18            18                      0.667
+2                      12            24                      0.889
+3                      9             27                      1
+4                      8             32                      1
+=====================  ============  ======================  =====================================
 
 We accept the lower rate of one or two VCs streaming alone, because without the limit a VC blocked downstream keeps the whole pool and leaves every other VC of the link its two reserved slots per loop.
 
