@@ -1,10 +1,11 @@
-// Network output port with the output register, credit counters and output VC state.
+// Network output port with the output register, credit counters, output VC state and link-down records.
 module sr_output_port
   import sr_pkg::*;
 #(
-    parameter sr_cfg_t Cfg = SrCfg3d,
-    parameter type flit_t = sr_flit_t,
-    parameter type credit_t = sr_credit_t
+    parameter sr_cfg_t  Cfg       = SrCfg3d,
+    parameter sr_port_t PortIndex = sr_port_t'(1),
+    parameter type      flit_t    = sr_flit_t,
+    parameter type      credit_t  = sr_credit_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,21 +24,20 @@ module sr_output_port
     input  logic           record_ready_i
 );
 
-  // FAULT PATH
-
-  assign record_o = '0;
-
-  logic unused_record_ready;
-  assign unused_record_ready = record_ready_i;
-
-
   localparam int unsigned PoolSize = Cfg.BufDepth - NumVcs * Cfg.ReservedPerVc;
   localparam int unsigned MaxOut = Cfg.ReservedPerVc + PoolSize;
   localparam int unsigned CountWidth = $clog2(MaxOut + 1);
   localparam int unsigned PoolWidth = $clog2(PoolSize + 1);
 
+  // A VC takes a pool slot only while its share is below ShareScale times the free pool
+  localparam int unsigned ShareScale = 2;
+  localparam int unsigned ShareLimit = ShareScale * PoolSize;
+  localparam int unsigned ShareWidth = $clog2(PoolSize + ShareLimit + 1);
+  localparam int unsigned ShareMax = (ShareLimit - 1) / (ShareScale + 1) + 1;
+
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [PoolWidth-1:0] pool_t;
+  typedef logic [ShareWidth-1:0] share_t;
 
   localparam count_t Reserved = count_t'(Cfg.ReservedPerVc);
   localparam pool_t PoolFull = pool_t'(PoolSize);
@@ -105,24 +105,33 @@ module sr_output_port
   logic                pool_ready_d;
   pool_t               pool_used_q;  // sum over VCs of max(0, out - reserved)
   pool_t               pool_used_d;
+  share_t [NumVcs-1:0] share_q;  // own pool use plus ShareScale times the pool in use
+  share_t [NumVcs-1:0] share_d;
   logic   [NumVcs-1:0] sent;
   logic   [NumVcs-1:0] credited;
+  logic   [NumVcs-1:0] take;
+  logic   [NumVcs-1:0] give;
 
   logic                pool_take;
   logic                pool_give;
 
   always_comb begin
-    pool_take = 1'b0;
-    pool_give = 1'b0;
     for (int unsigned v = 0; v < NumVcs; v++) begin
       // A VC whose counts were cleared by a drop charges nothing for a grant made before it
       sent[v] = sel_i.valid && (sel_i.vc == VcWidth'(v)) && ready_q[v];
       credited[v] = credit_valid_q && (credit_vc_q == VcWidth'(v));
       out_d[v] = out_q[v] + count_t'(sent[v]) - count_t'(credited[v]);
-      if (sent[v] && !credited[v] && (out_q[v] >= Reserved)) pool_take = 1'b1;
-      if (credited[v] && !sent[v] && (out_q[v] > Reserved)) pool_give = 1'b1;
+      take[v] = sent[v] && !credited[v] && (out_q[v] >= Reserved);
+      give[v] = credited[v] && !sent[v] && (out_q[v] > Reserved);
     end
+    pool_take   = |take;
+    pool_give   = |give;
     pool_used_d = pool_used_q + pool_t'(pool_take) - pool_t'(pool_give);
+
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      share_d[v] = share_q[v] + share_t'(take[v]) - share_t'(give[v]) +
+          share_t'(ShareScale * int'(pool_take)) - share_t'(ShareScale * int'(pool_give));
+    end
 
     // Init bits are absolute, so a bit that finds its counter already running is dropped
     ready_d = ready_q | credit_init_q[NumVcs-1:0];
@@ -135,44 +144,63 @@ module sr_output_port
       ready_q      <= '0;
       pool_ready_q <= 1'b0;
       pool_used_q  <= '0;
+      share_q      <= '0;
     end else if (!link_up_i) begin
       out_q        <= '0;
       ready_q      <= '0;
       pool_ready_q <= 1'b0;
       pool_used_q  <= '0;
+      share_q      <= '0;
     end else begin
       out_q        <= out_d;
       ready_q      <= ready_d;
       pool_ready_q <= pool_ready_d;
       pool_used_q  <= pool_used_d;
+      share_q      <= share_d;
     end
   end
 
   // Credit is judged on the next-state counts, so the flit named by the registered grant
   // is already charged and a credit in the input register can be reused at once.
-  // The compares are taken on the registered counts to keep adders off the allocator path.
+  // Every compare is taken on the registered counts against constants and the one-bit
+  // updates only pick among them, which keeps adders off the allocator path.
   // A grant in the cycle the link falls is dropped at the output register.
-  logic [NumVcs-1:0] reserved_free;
-  logic              pool_free;
-  logic              pool_open;
+  logic [NumVcs-1:0]      reserved_free;
+  logic [NumVcs-1:0]      share_open;
+  logic [NumVcs-1:0][6:0] share_below;  // index k: share_q below ShareLimit + 3 - k
 
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
       reserved_free[v] = (out_q[v] < Reserved - 1'b1) ||
           ((out_q[v] == Reserved - 1'b1) && !(sent[v] && !credited[v])) ||
           ((out_q[v] == Reserved) && credited[v] && !sent[v]);
+
+      for (int unsigned k = 0; k < 7; k++) begin
+        share_below[v][k] = share_q[v] < share_t'(ShareLimit + 3 - k);
+      end
+
+      // Index 3 plus this cycle's change of the share sum
+      unique case ({
+        take[v], give[v], pool_take, pool_give
+      })
+        4'b0010: share_open[v] = share_below[v][5];
+        4'b1010: share_open[v] = share_below[v][6];
+        4'b0001: share_open[v] = share_below[v][1];
+        4'b0101: share_open[v] = share_below[v][0];
+        4'b1011: share_open[v] = share_below[v][4];
+        4'b0111: share_open[v] = share_below[v][2];
+        default: share_open[v] = share_below[v][3];
+      endcase
     end
-    pool_free = (pool_used_q < PoolFull - 1'b1) ||
-        ((pool_used_q == PoolFull - 1'b1) && !(pool_take && !pool_give)) ||
-        ((pool_used_q == PoolFull) && pool_give && !pool_take);
-    pool_open = pool_ready_d && pool_free;
-    ovc_credit_o = {NumVcs{link_up_q}} & ready_d & (reserved_free | {NumVcs{pool_open}});
+    ovc_credit_o = {NumVcs{link_up_q}} & ready_d &
+        (reserved_free | ({NumVcs{pool_ready_d}} & share_open));
   end
 
   // OUTPUT VC STATE
 
   logic [NumVcs-1:0] busy_q;
   logic [NumVcs-1:0] release_vc;
+  logic [NumVcs-1:0] claim;
 
   // A tail releases its VC even when the link drop kept it off the pins
   always_comb begin
@@ -181,17 +209,143 @@ module sr_output_port
     end
   end
 
+  // An allocation made in the first cycle the link was down arrives after the release,
+  // so it is ignored here and the input VC sees the port down instead.
+  assign claim = alloc_i & {NumVcs{link_up_q}};
+
   // A single-flit packet is allocated and released in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) busy_q <= '0;
-    else busy_q <= (busy_q | alloc_i) & ~release_vc;
+    else if (!link_up_i) busy_q <= '0;
+    else busy_q <= (busy_q | claim) & ~release_vc;
   end
 
-  assign ovc_free_o = ~busy_q & ~alloc_i;
+  assign ovc_free_o = {NumVcs{link_up_q}} & ~busy_q & ~alloc_i;
+
+  // PACKET HISTORY
+
+  localparam int unsigned HistoryDepth = Cfg.LinkLatency;
+  localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
+
+  typedef logic [HistoryWidth-1:0] history_index_t;
+
+  typedef struct packed {
+    logic [VcWidth-1:0]  vc;
+    logic [TagWidth-1:0] tag;
+    sr_coords_t          src;
+    sr_coords_t          dst;
+  } packet_t;
+
+  // Header fields of the packet on each output VC, taken as its head enters the register
+  sr_header_t              xbar_header;
+  packet_t    [NumVcs-1:0] packet_q;
+
+  assign xbar_header = sr_header_t'(xbar_flit_i.data[HeaderWidth-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (sel_i.valid && xbar_flit_i.head && (sel_i.vc == VcWidth'(v))) begin
+        packet_q[v] <= '{
+            vc: VcWidth'(v),
+            tag: xbar_header.tag,
+            src: xbar_header.src,
+            dst: xbar_header.dst
+        };
+      end
+    end
+  end
+
+  // One slot per cycle of the last LinkLatency, written every cycle
+  logic                              tail_sent;
+  logic                              link_drop;
+  history_index_t                    history_slot_q;
+  logic           [HistoryDepth-1:0] history_valid_q;
+  packet_t        [HistoryDepth-1:0] history_q;
+
+  assign tail_sent = flit_o.valid && flit_o.tail && link_up_i;
+  assign link_drop = link_up_q && !link_up_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_slot_q  <= '0;
+      history_valid_q <= '0;
+    end else begin
+      history_slot_q <= (history_slot_q == history_index_t'(HistoryDepth - 1)) ? '0 :
+          history_slot_q + 1'b1;
+      // Entries reported at a drop are not reported again at a later drop
+      if (!link_up_i) history_valid_q <= '0;
+      else history_valid_q[history_slot_q] <= tail_sent;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tail_sent) history_q[history_slot_q] <= packet_q[flit_q.vc];
+  end
+
+  // UNCONFIRMED RECORDS
+
+  logic    [HistoryDepth-1:0] report_valid_q;
+  packet_t [HistoryDepth-1:0] report_q;
+  logic    [HistoryDepth-1:0] report_pick;
+  logic    [HistoryDepth-1:0] report_load;
+  logic    [HistoryDepth-1:0] report_lost;  // only checked by the assertions
+  logic                       offer_load;
+  logic                       offer_valid_q;
+  packet_t                    offer_q;
+
+  assign offer_load = !offer_valid_q || record_ready_i;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned i = 0; i < HistoryDepth; i++) begin
+      report_pick[i] = offer_load && report_valid_q[i] && !seen;
+      seen |= report_valid_q[i];
+    end
+  end
+
+  // A slot still waiting from an earlier drop keeps its record
+  always_comb begin
+    for (int unsigned i = 0; i < HistoryDepth; i++) begin
+      report_load[i] = link_drop && history_valid_q[i] && (!report_valid_q[i] || report_pick[i]);
+      report_lost[i] = link_drop && history_valid_q[i] && report_valid_q[i] && !report_pick[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= '0;
+      offer_valid_q  <= 1'b0;
+    end else begin
+      report_valid_q <= (report_valid_q & ~report_pick) | report_load;
+      if (offer_load) offer_valid_q <= |report_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < HistoryDepth; i++) begin
+      if (report_load[i]) report_q[i] <= history_q[i];
+      if (report_pick[i]) offer_q <= report_q[i];
+    end
+  end
+
+  always_comb begin
+    record_o              = '0;
+    record_o.valid        = offer_valid_q;
+    record_o.record.kind  = RecordUnconfirmed;
+    record_o.record.port  = PortIndex;
+    record_o.record.vc    = offer_q.vc;
+    record_o.record.epoch = '0;
+    record_o.record.tag   = offer_q.tag;
+    record_o.record.src   = offer_q.src;
+    record_o.record.dst   = offer_q.dst;
+  end
 
   // Only the assertions look at these select and flit fields
   logic unused_fields;
-  assign unused_fields = ^{sel_i.in_port, xbar_flit_i.valid, xbar_flit_i.vc};
+  assign unused_fields = ^{sel_i.in_port, xbar_flit_i.valid, xbar_flit_i.vc, report_lost,
+                           xbar_header.age, xbar_header.route, xbar_header.epoch,
+                           xbar_header.ordered, xbar_header.msg_class};
 
   // ASSERTIONS
 
@@ -216,6 +370,58 @@ module sr_output_port
   PoolOnlyAfterInit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pool_ready_q |-> pool_used_q == '0);
 
+  NoCountWhileDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_up_q |-> out_q == '0 && ready_q == '0 && !pool_ready_q);
+
+  NoBusyWhileDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |-> busy_q == '0);
+
+  NoBusyAfterDrop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |=> busy_q == '0);
+
+  NoClaimWhileDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |=> busy_q == '0);
+
+  NoFlitAfterDrop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i |=> !flit_o.valid);
+
+  NoGrantWhileDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_up_q |-> ovc_free_o == '0 && ovc_credit_o == '0);
+
+  history_index_t written_slot_q;
+  logic           written_tail_q;
+  packet_t        written_packet_q;
+
+  always_ff @(posedge clk_i) begin
+    written_slot_q   <= history_slot_q;
+    written_tail_q   <= tail_sent;
+    written_packet_q <= packet_q[flit_q.vc];
+  end
+
+  // The newest history slot holds exactly the tail that was on the pins with the link up
+  HistoryOnlySentTails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_up_q |-> history_valid_q[written_slot_q] == written_tail_q &&
+      (!written_tail_q || history_q[written_slot_q] == written_packet_q));
+
+  HistoryClearedWhileDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |-> history_valid_q == '0);
+
+  ReportNeverOverrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_lost == '0);
+
+  RecordHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_o.valid && !record_ready_i |=> record_o.valid && $stable(
+      record_o.record
+  ));
+
+  RecordAfterDrop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_drop && (|history_valid_q) |=> record_o.valid || (|report_valid_q));
+
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     CountInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni) out_q[v] <= count_t'(MaxOut));
@@ -226,16 +432,26 @@ module sr_output_port
     NoCreditUnderflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) credited[v] |-> out_q[v] != '0);
 
+    ShareMatchesCounts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(share_q[v]) == ((out_q[v] > Reserved) ? int'(out_q[v]) - int'(Reserved) : 0) +
+        ShareScale * int'(pool_used_q));
+
+    ShareNeverExceeded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_q[v] <= Reserved + count_t'(ShareMax));
+
     // Checked on the registered counts, independent of the credit output logic
     SentWithCredit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (launch && (sel_i.vc == VcWidth'(v))) |-> ready_q[v] &&
-        ((out_q[v] < Reserved) || (pool_ready_q && (pool_used_q < PoolFull))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (launch && (sel_i.vc == VcWidth'(v))) |->
+        ready_q[v] && ((out_q[v] < Reserved) || (pool_ready_q &&
+        (int'(out_q[v]) - int'(Reserved) < int'(ShareScale) * (int'(PoolFull) - int'(pool_used_q))))));
 
     AllocOnlyFree :
     assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i[v] |-> !busy_q[v]);
 
     SendOnlyHeld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) sent[v] |-> busy_q[v] || alloc_i[v]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sent[v] |-> busy_q[v] || claim[v]);
   end
 
   FlitMatchesSelect :
@@ -244,6 +460,9 @@ module sr_output_port
 
   NoFlitInReset :
   assert property (@(posedge clk_i) !rst_ni |-> !flit_o.valid);
+
+  NoRecordInReset :
+  assert property (@(posedge clk_i) !rst_ni |-> !record_o.valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
