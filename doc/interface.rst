@@ -277,7 +277,13 @@ Some source and destination pairs still reach a failure with a single link down,
 Sideband
 ========
 
-Each network port carries ``sr_sideband_t`` in each direction with no flow control. ``valid`` marks a new word. A router sends its word when it changes and at least every ``RefreshPeriod`` cycles, and keeps the last word received on each port.
+Each network port carries ``sr_sideband_t`` in each direction with no flow control. ``valid`` marks a new word. A router keeps the last word received on each port while that link is up and drops it when the link goes down. It sends its word on a port whose link is up:
+
+- when the word changes, and when the link comes up,
+- every ``RefreshPeriod`` cycles,
+- in every cycle in which the last word from that port has the router's own advertised epoch and a stability count below the diameter, because that neighbor is labeling the epoch and needs a fresh word for each round.
+
+A router sends nothing while it has no epoch (see After reset), and nothing in the cycle it starts an epoch or in the two cycles after, while its shadow labels are refilled. A refresh that falls in those cycles is sent in the first cycle after them.
 
 ``sr_sb_word_t``, from its low bit:
 
@@ -298,9 +304,18 @@ Labels follow the PN fault model of the planar adaptive fault-tolerant routing p
 
 Bit ``b`` of ``usable[s]`` is set when the sender's neighbor in that direction of subnetwork ``s``'s plane is alive and safe in ``s``. The ``alive`` mask lets the upstream router tell a destination that is unsafe, and still reachable, from one that is dead.
 
+In idle a router advertises its active epoch, its active labels and masks, the diameter as its stability count and its ``settled`` count. Outside idle it advertises the target epoch, its shadow labels and masks, its stability count and a ``settled`` count of zero. The word is built as follows:
+
+- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it.
+- ``alive`` bit ``n`` is set when the link is up, ``OVERRIDE`` does not name the neighbor and the neighbor does not advertise removal in that epoch.
+- The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
+- ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
+
 A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks.
 
-A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch.
+A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch, or zero when the link is down or no such word is kept. The router's own word for the route computation is its word of the route epoch, masked as above.
+
+Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A change in a kept neighbor label or removal flag, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================
@@ -349,10 +364,11 @@ draining      route = target                    new labels are stable and new ro
                                                 heads with an older epoch drain
 ============  ================================  ==================================================================
 
-- A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and the rise of the node-removal command. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``.
+- A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and a change of the node-removal command, set or cleared. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``. The controller sees a ``link_up_i`` change one cycle after the pin and an ``OVERRIDE`` change in the cycle the new value reaches it.
 - A neighbor word whose epoch is newer than ``target`` starts that epoch. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
+- Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
-- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining.
+- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining. A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again.
 - In draining the router runs the target epoch in the cycle after no input VC holds an old-epoch head (below). Running means the active labels take the shadow labels, the target bank of kept words becomes the active bank, ``active`` takes ``target`` and the phase returns to idle. An epoch-change record is pushed and the ``EPOCH`` interrupt status bit is set in the same cycle.
 
 Heads and epochs
@@ -380,12 +396,16 @@ Epoch-change indication
 
 ``inject_ready_o`` is a register and cannot look at the offered flit. So while ``epoch_change_o`` is high, and in the first cycle after it falls, a channel between packets raises ``inject_ready_o`` only in the cycle after the NI offered an unordered head on it. The NI must therefore keep offering a head until it is taken.
 
-A router's ``settled`` count is zero outside idle. In idle it is one more than the lowest ``settled`` among the last words from its live neighbors, counting as zero a neighbor whose word has another epoch, and it is capped at the diameter. A router with no live link advertises the diameter.
+``epoch_change_o`` is high from reset until it first falls. A router's ``settled`` count is zero outside idle. In idle it is one more than the lowest ``settled`` among the last words from its live neighbors, counting as zero a neighbor whose word has another epoch, and it is capped at the diameter. A router with no live link advertises the diameter.
 
 After reset
 -----------
 
 A router leaving reset has no epoch. It takes the first word on any live link as its epoch and labels it, and its local input takes no head until it has run that epoch. A router that has no live link for ``4 * RefreshPeriod`` cycles after reset runs epoch 0 alone.
+
+A router without an epoch sends no word, so in a mesh that leaves reset together nobody would send first. A router therefore also starts epoch 0 when it has received no word in ``2 * RefreshPeriod`` cycles during which at least one of its links was up, and labels it with its neighbors like any epoch. A neighbor that holds an epoch sends on a link within ``RefreshPeriod`` cycles of the link coming up, so a router that joins a running mesh hears it before this limit.
+
+Until its first run a router keeps ``active``, ``target`` and ``route`` equal to the epoch it is joining. It shows phase labeling, then draining, and a trigger or a newer neighbor epoch moves all three epochs together. Link changes before the router has an epoch are no triggers.
 
 Link down at the sender
 -----------------------
@@ -418,10 +438,14 @@ Node removal
 
 Setting the removal command (``REMOVAL`` bit 0) makes the router advertise ``removal`` in its word and starts an epoch. Its neighbors then count it as faulty. Its local input takes no new head (a packet already started completes), and it keeps forwarding everything it holds. The removal is complete, and ``REMOVAL`` bit 1 and the ``REMOVED`` interrupt status bit are set, once the router runs an epoch started after the command, every live neighbor's word shows that epoch or a newer one as run (``settled`` at least 1), and since then no input VC has held a flit and no output VC has been held for ``2 * LinkLatency + 8`` cycles in a row. Clearing the command ends the removal and starts another epoch.
 
+The controller counts a cycle toward the ``2 * LinkLatency + 8`` when the active epoch was started while the command was set, the last word from every live neighbor has the active epoch with ``settled`` at least 1, and every port reports itself empty. A port is empty when none of its input VCs holds a flit or an output VC. Any other cycle restarts the count. Bit 1 stays set until the command is cleared, and while the command is set the local input takes no new head.
+
 Fault records
 -------------
 
 Ports push records into one queue of ``RecordDepth`` entries in the reconfiguration controller. At most one record enters per cycle. Records offered in the same cycle enter in an order that is free, and none is lost while the queue has room. A record offered while the queue is full is dropped, the overflow count increments and the ``OVERFLOW`` interrupt status bit is set.
+
+A port holds its record until the controller takes it, and the controller takes one record per cycle, serving the ports in round-robin order. A record is taken whether or not the queue has room, so a port never waits on a full queue. The epoch-change record enters in the cycle the router runs the epoch, and no port record is taken in that cycle.
 
 ================  ========================  ==========================  ==============================
 kind              pushed by                 ``port`` and ``vc``         ``src``, ``dst``, ``tag``

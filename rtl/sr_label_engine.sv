@@ -1,4 +1,4 @@
-// Per-plane PN labels, sideband word exchange and neighbor word banks.
+// Per-plane PN labels, sideband word exchange and the two banks of kept neighbor words.
 module sr_label_engine
   import sr_pkg::*;
 #(
@@ -19,80 +19,534 @@ module sr_label_engine
     input logic                   removal_i,
 
     // Epoch control
-    input  sr_epoch_state_t epoch_i,
-    input  logic            start_i,        // begin labeling epoch_i.target
-    input  logic            run_i,          // shadow labels become active
-    output logic            newer_valid_o,  // a neighbor advertises a newer epoch
-    output sr_epoch_t       newer_epoch_o,
-    output logic            stable_o,       // labels of epoch_i.target are stable
+    input sr_epoch_state_t epoch_i,
+    input logic start_i,  // begin labeling epoch_i.target
+    input logic run_i,  // shadow labels become active
+    output logic newer_valid_o,  // a neighbor advertises a newer epoch
+    output sr_epoch_t newer_epoch_o,
+    output logic stable_o,  // labels of epoch_i.target are stable
+    output logic [StabilityWidth-1:0] settled_o,
+    output logic peers_ran_o,  // every live neighbor runs the active epoch
 
-    output sr_sb_word_t                                own_word_o,
-    output sr_sb_word_t [NumNetPorts-1:0]              neighbor_word_o,
-    output logic        [NumNetPorts:0]                port_up_o,
-    output logic        [ MaxSubnets-1:0][1:0]         label_o
+    output sr_sb_word_t                        own_word_o,
+    output sr_sb_word_t [NumNetPorts-1:0]      neighbor_word_o,
+    output logic        [  NumNetPorts:0]      port_up_o,
+    output logic        [ MaxSubnets-1:0][1:0] label_o
 );
-
-  logic [NumNetPorts-1:0] neighbor_known_o;
-  sr_epoch_t epoch_o;
-
-  assign port_up_o     = {link_up_i & neighbor_known_o, 1'b1};
-  assign label_o       = own_word_o.label;
-  assign newer_valid_o = 1'b0;
-  assign newer_epoch_o = '0;
-  assign stable_o      = 1'b1;
-
-  logic unused_control;
-  assign unused_control = ^{node_i, extent_i, override_i, removal_i, epoch_i, start_i, run_i, epoch_o};
 
   localparam int unsigned NumDims = Cfg.NumDims;
   localparam int unsigned NumSubnets = 2 * (NumDims - 1);
   localparam int unsigned RefreshWidth = $clog2(Cfg.RefreshPeriod);
   localparam logic [RefreshWidth-1:0] RefreshLast = RefreshWidth'(Cfg.RefreshPeriod - 1);
+  localparam int unsigned FlushWidth = 2;
 
-  // OWN WORD
+  typedef logic [StabilityWidth-1:0] count_t;
+  typedef logic [MaxSubnets-1:0][1:0] labels_t;
+  typedef logic [MaxSubnets-1:0][3:0] usable_t;
 
-  // Without a label engine every label is safe, so a neighbor is usable exactly when its link is up
-  logic [NumSubnets-1:0][3:0] own_usable;
+  // Serial comparison of 4-bit epochs, a is newer than b
+  function automatic logic epoch_newer(sr_epoch_t a, sr_epoch_t b);
+    sr_epoch_t distance;
+    distance = a - b;
+    return (distance != '0) && !distance[EpochWidth-1];
+  endfunction
 
-  for (genvar s = 0; s < NumSubnets; s++) begin : g_own_usable
-    localparam int unsigned Ld = plane_ld_dim(NumDims, 2'(s / 2));
-    localparam int unsigned Hd = plane_hd_dim(NumDims, 2'(s / 2));
+  // The controller starts an epoch as soon as it holds one, so the first start marks it
+  logic held_q;
+  logic epoch_valid;
+  logic labeling;  // router holds an epoch and is outside idle
 
-    assign own_usable[s] = {link_up_i[2*Hd+1], link_up_i[2*Hd], link_up_i[2*Ld+1], link_up_i[2*Ld]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= 1'b0;
+    else if (start_i) held_q <= 1'b1;
   end
 
-  // Epoch 0, stability 0 and no removal until the label engine exists
-  always_comb begin
-    own_word_o = '0;
-    own_word_o.label = {MaxSubnets{LabelSafe}};
-    own_word_o.usable[NumSubnets-1:0] = own_usable;
-    own_word_o.alive[NumNetPorts-1:0] = link_up_i;
+  assign epoch_valid = held_q || start_i;
+  assign labeling = epoch_valid && (epoch_i.phase != EpochIdle);
+
+  // STRAPS
+
+  count_t                   diameter_q;
+  logic   [NumNetPorts-1:0] exists_d;
+  logic   [NumNetPorts-1:0] exists_q;  // a neighbor lies inside the mesh on this port
+
+  for (genvar d = 0; d < NumDims; d++) begin : g_exists
+    assign exists_d[2*d]   = node_i[d] < extent_i[d];
+    assign exists_d[2*d+1] = node_i[d] != '0;
   end
 
-  assign epoch_o = own_word_o.epoch;
-
-  // TRANSMIT
-
-  logic        [RefreshWidth-1:0] refresh_q;
-  logic                           refresh_due;
-  logic        [ NumNetPorts-1:0] link_up_q;
-  sr_sb_word_t                    own_word_q;
-  logic                           own_changed;
-  logic        [ NumNetPorts-1:0] send;
-
-  assign refresh_due = refresh_q == RefreshLast;
-  assign own_changed = own_word_o != own_word_q;
-  assign send = link_up_i & (~link_up_q | {NumNetPorts{own_changed | refresh_due}});
+  // The w coordinate is unused in the 3D build
+  logic unused_node;
+  assign unused_node = ^node_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refresh_q  <= '0;
-      link_up_q  <= '0;
-      own_word_q <= '0;
+      diameter_q <= '0;
+      exists_q   <= '0;
     end else begin
-      refresh_q  <= refresh_due ? '0 : refresh_q + 1'b1;
-      link_up_q  <= link_up_i;
-      own_word_q <= own_word_o;
+      diameter_q <= count_t'(diameter(NumDims, extent_i));
+      exists_q   <= exists_d;
+    end
+  end
+
+  // RECEIVE
+
+  // A word is taken only while the link is up, and the last one is dropped when it goes down
+  sr_sb_word_t [NumNetPorts-1:0] rx_word_q;
+  logic        [NumNetPorts-1:0] rx_new_q;
+  logic        [NumNetPorts-1:0] known_q;
+  logic        [NumNetPorts-1:0] link_up_q;
+  logic        [NumNetPorts-1:0] link_change;
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_rx
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rx_word_q[n] <= '0;
+        rx_new_q[n]  <= 1'b0;
+        known_q[n]   <= 1'b0;
+      end else if (!link_up_i[n]) begin
+        rx_word_q[n] <= '0;
+        rx_new_q[n]  <= 1'b0;
+        known_q[n]   <= 1'b0;
+      end else begin
+        rx_new_q[n] <= sideband_i[n].valid;
+        if (sideband_i[n].valid) begin
+          rx_word_q[n] <= sideband_i[n].word;
+          known_q[n]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) link_up_q <= '0;
+    else link_up_q <= link_up_i;
+  end
+
+  assign link_change = link_up_i ^ link_up_q;
+  assign port_up_o   = {link_up_i & known_q, 1'b1};
+
+  // NEWER EPOCH
+
+  // A router without an epoch takes any word. The choice is registered, so the controller
+  // compares the epoch with its target again before it starts one.
+  logic      [NumNetPorts-1:0] rx_newer;
+  logic                        newer_any;
+  sr_epoch_t                   newer_pick;
+  logic                        newer_valid_q;
+  sr_epoch_t                   newer_epoch_q;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumNetPorts; n++) begin
+      rx_newer[n] = known_q[n] && (!epoch_valid || epoch_newer(rx_word_q[n].epoch, epoch_i.target));
+    end
+  end
+
+  always_comb begin
+    newer_any  = |rx_newer;
+    newer_pick = '0;
+    for (int n = NumNetPorts - 1; n >= 0; n--) begin
+      if (rx_newer[n]) newer_pick = rx_word_q[n].epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newer_valid_q <= 1'b0;
+      newer_epoch_q <= '0;
+    end else begin
+      newer_valid_q <= newer_any && !start_i;
+      newer_epoch_q <= newer_pick;
+    end
+  end
+
+  assign newer_valid_o = newer_valid_q;
+  assign newer_epoch_o = newer_epoch_q;
+
+  // WORD BANKS
+
+  // Two banks of kept words, each entry tagged by the epoch inside the word. The active bank
+  // flips on run, and run_i arrives with the new state, so the flip is applied in that cycle.
+  sr_sb_word_t [1:0][NumNetPorts-1:0] bank_word_q;
+  logic        [1:0][NumNetPorts-1:0] bank_valid_q;
+  logic                               active_bank_q;
+  logic                               active_bank;
+  logic                               target_bank;
+
+  assign active_bank = active_bank_q ^ run_i;
+  assign target_bank = ~active_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_bank_q <= 1'b0;
+    else active_bank_q <= active_bank;
+  end
+
+  logic [NumNetPorts-1:0] target_match;
+  logic [NumNetPorts-1:0] target_hit;
+  logic [NumNetPorts-1:0] active_hit;
+  logic [NumNetPorts-1:0] word_differs;
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_match
+    logic    kept_valid;
+    labels_t kept_label;
+    logic    kept_removal;
+
+    assign target_match[n] = rx_word_q[n].epoch == epoch_i.target;
+    assign target_hit[n] = rx_new_q[n] && labeling && target_match[n];
+    assign active_hit[n]   = rx_new_q[n] && epoch_valid && !target_hit[n] &&
+        (rx_word_q[n].epoch == epoch_i.active);
+
+    // A missing entry counts as safe and not removed
+    assign kept_valid = bank_valid_q[target_bank][n];
+    assign kept_label = kept_valid ? bank_word_q[target_bank][n].label : '0;
+    assign kept_removal = kept_valid && bank_word_q[target_bank][n].removal;
+    assign word_differs[n] = target_hit[n] &&
+        ((rx_word_q[n].label != kept_label) || (rx_word_q[n].removal != kept_removal));
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    for (genvar n = 0; n < NumNetPorts; n++) begin : g_entry
+      logic is_target;
+      assign is_target = target_bank == 1'(b);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bank_valid_q[b][n] <= 1'b0;
+          bank_word_q[b][n]  <= '0;
+        end else if (link_change[n]) begin
+          bank_valid_q[b][n] <= 1'b0;
+        end else if (start_i && is_target) begin
+          // The last word of the new epoch seeds the cleared bank, but is not fresh
+          bank_valid_q[b][n] <= known_q[n] && target_match[n];
+          bank_word_q[b][n]  <= rx_word_q[n];
+        end else if (is_target ? target_hit[n] : active_hit[n]) begin
+          bank_valid_q[b][n] <= 1'b1;
+          bank_word_q[b][n]  <= rx_word_q[n];
+        end
+      end
+    end
+  end
+
+  logic [NumNetPorts-1:0] arrive_q;
+  logic                   differs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_q  <= '0;
+      differs_q <= 1'b0;
+    end else begin
+      arrive_q  <= start_i ? '0 : target_hit;
+      differs_q <= !start_i && (|word_differs);
+    end
+  end
+
+  // OWN REMOVAL FLAG
+
+  // The flag belongs to the epoch it was sampled for, so an epoch already run never sees it
+  logic removal_target_q;
+  logic removal_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      removal_target_q <= 1'b0;
+      removal_active_q <= 1'b0;
+    end else begin
+      if (start_i) removal_target_q <= removal_i;
+      if (run_i) removal_active_q <= removal_target_q;
+    end
+  end
+
+  // SHADOW LABELS, ONE STEP PER CYCLE
+
+  sr_sb_word_t [NumNetPorts-1:0]                 target_word;
+  logic        [NumNetPorts-1:0]                 target_valid;
+  logic        [NumNetPorts-1:0]                 faulty;
+  logic        [NumNetPorts-1:0][MaxSubnets-1:0] bad;  // faulty or not safe in the subnetwork
+  labels_t                                       label_d;
+  usable_t                                       usable_d;
+  logic        [NumNetPorts-1:0]                 alive_d;
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_bad
+    assign target_word[n] = bank_word_q[target_bank][n];
+    assign target_valid[n] = bank_valid_q[target_bank][n];
+    assign faulty[n] = exists_q[n] &&
+        (!link_up_q[n] || override_i[n] || (target_valid[n] && target_word[n].removal));
+
+    for (genvar s = 0; s < MaxSubnets; s++) begin : g_subnet
+      assign bad[n][s] = faulty[n] ||
+          (exists_q[n] && target_valid[n] && (target_word[n].label[s] != LabelSafe));
+    end
+  end
+
+  always_comb begin
+    label_d  = '0;
+    usable_d = '0;
+    alive_d  = exists_q & ~faulty;
+    for (int unsigned s = 0; s < NumSubnets; s++) begin
+      int unsigned ld_plus;
+      int unsigned ld_minus;
+      int unsigned hd_plus;
+      int unsigned hd_minus;
+      int unsigned hd_net;
+      ld_plus  = 2 * plane_ld_dim(NumDims, 2'(s / 2));
+      ld_minus = ld_plus + 1;
+      hd_plus  = 2 * plane_hd_dim(NumDims, 2'(s / 2));
+      hd_minus = hd_plus + 1;
+      hd_net   = (s % 2 == 0) ? hd_plus : hd_minus;
+
+      if (removal_target_q) label_d[s] = LabelFaulty;
+      else if (bad[hd_net][s] && (bad[ld_plus][s] || bad[ld_minus][s])) label_d[s] = LabelUnsafe;
+      else label_d[s] = LabelSafe;
+
+      usable_d[s][UsableLdPlus]  = exists_q[ld_plus] && !bad[ld_plus][s];
+      usable_d[s][UsableLdMinus] = exists_q[ld_minus] && !bad[ld_minus][s];
+      usable_d[s][UsableHdPlus]  = exists_q[hd_plus] && !bad[hd_plus][s];
+      usable_d[s][UsableHdMinus] = exists_q[hd_minus] && !bad[hd_minus][s];
+    end
+  end
+
+  // Lowest stability count among live neighbors, all ones when none is live
+  count_t peer_min_d;
+
+  always_comb begin
+    peer_min_d = '1;
+    for (int unsigned n = 0; n < NumNetPorts; n++) begin
+      count_t peer_count;
+      peer_count = target_valid[n] ? target_word[n].stability : '0;
+      if (link_up_q[n] && (peer_count < peer_min_d)) peer_min_d = peer_count;
+    end
+  end
+
+  labels_t                   label_next_q;
+  usable_t                   usable_next_q;
+  logic    [NumNetPorts-1:0] alive_next_q;
+  logic                      changed_q;
+  logic    [NumNetPorts-1:0] arrive_next_q;
+  count_t                    peer_min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      label_next_q  <= '0;
+      usable_next_q <= '0;
+      alive_next_q  <= '0;
+      changed_q     <= 1'b0;
+      arrive_next_q <= '0;
+      peer_min_q    <= '0;
+    end else begin
+      label_next_q  <= label_d;
+      usable_next_q <= usable_d;
+      alive_next_q  <= alive_d;
+      changed_q     <= !start_i && (differs_q || (label_d != label_next_q));
+      arrive_next_q <= start_i ? '0 : arrive_q;
+      peer_min_q    <= peer_min_d;
+    end
+  end
+
+  // ROUNDS AND STABILITY
+
+  // Labels and count are written together, so a word never pairs new labels with an old count
+  count_t                     count_q;
+  logic    [ NumNetPorts-1:0] fresh_q;
+  logic    [ NumNetPorts-1:0] fresh_all;
+  logic                       round_done;
+  logic    [StabilityWidth:0] count_step;
+  logic    [StabilityWidth:0] count_cap;
+  count_t                     count_next;
+  labels_t                    shadow_label_q;
+  usable_t                    shadow_usable_q;
+  logic    [ NumNetPorts-1:0] shadow_alive_q;
+
+  assign fresh_all  = fresh_q | arrive_next_q;
+  assign round_done = &(fresh_all | ~link_up_q);
+  assign count_step = (count_q < diameter_q) ? {1'b0, count_q} + 1'b1 : {1'b0, diameter_q};
+  assign count_cap  = {1'b0, peer_min_q} + 1'b1;
+  assign count_next = (count_cap < count_step) ? count_t'(count_cap) : count_t'(count_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q         <= '0;
+      fresh_q         <= '0;
+      shadow_label_q  <= '0;
+      shadow_usable_q <= '0;
+      shadow_alive_q  <= '0;
+    end else begin
+      shadow_label_q  <= label_next_q;
+      shadow_usable_q <= usable_next_q;
+      shadow_alive_q  <= alive_next_q;
+      if (start_i || !labeling || changed_q) begin
+        count_q <= '0;
+        fresh_q <= '0;
+      end else if (round_done) begin
+        count_q <= count_next;
+        fresh_q <= '0;
+      end else begin
+        fresh_q <= fresh_all;
+      end
+    end
+  end
+
+  assign stable_o = labeling && !start_i && (count_q == diameter_q);
+
+  // ACTIVE LABELS
+
+  labels_t                   active_label_q;
+  usable_t                   active_usable_q;
+  logic    [NumNetPorts-1:0] active_alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_label_q  <= '0;
+      active_usable_q <= '0;
+      active_alive_q  <= '0;
+    end else if (run_i) begin
+      active_label_q  <= shadow_label_q;
+      active_usable_q <= shadow_usable_q;
+      active_alive_q  <= shadow_alive_q;
+    end
+  end
+
+  assign label_o = run_i ? shadow_label_q : active_label_q;
+
+  // SETTLED COUNT
+
+  count_t settled_min_d;
+  logic   peers_ran_d;
+  count_t settled_q;
+  logic   peers_ran_q;
+  logic   idle;
+
+  assign idle = epoch_valid && (epoch_i.phase == EpochIdle);
+
+  always_comb begin
+    settled_min_d = '1;
+    peers_ran_d   = 1'b1;
+    for (int unsigned n = 0; n < NumNetPorts; n++) begin
+      logic   same;
+      count_t peer_settled;
+      same         = known_q[n] && (rx_word_q[n].epoch == epoch_i.active);
+      peer_settled = same ? rx_word_q[n].settled : '0;
+      if (link_up_q[n] && (peer_settled < settled_min_d)) settled_min_d = peer_settled;
+      if (link_up_q[n] && (peer_settled == '0)) peers_ran_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q   <= '0;
+      peers_ran_q <= 1'b0;
+    end else begin
+      if (!idle) settled_q <= '0;
+      else if (settled_min_d >= diameter_q) settled_q <= diameter_q;
+      else settled_q <= settled_min_d + 1'b1;
+      peers_ran_q <= idle && peers_ran_d;
+    end
+  end
+
+  assign settled_o   = settled_q;
+  assign peers_ran_o = peers_ran_q;
+
+  // OWN WORDS
+
+  // Ports whose link is down are masked at once in every word the router uses or sends
+  usable_t     live_usable;
+  sr_sb_word_t shadow_word;
+  sr_sb_word_t active_word;
+  logic        route_shadow;
+
+  always_comb begin
+    live_usable = '0;
+    for (int unsigned s = 0; s < NumSubnets; s++) begin
+      int unsigned ld_plus;
+      int unsigned hd_plus;
+      ld_plus = 2 * plane_ld_dim(NumDims, 2'(s / 2));
+      hd_plus = 2 * plane_hd_dim(NumDims, 2'(s / 2));
+      live_usable[s][UsableLdPlus] = link_up_i[ld_plus];
+      live_usable[s][UsableLdMinus] = link_up_i[ld_plus+1];
+      live_usable[s][UsableHdPlus] = link_up_i[hd_plus];
+      live_usable[s][UsableHdMinus] = link_up_i[hd_plus+1];
+    end
+  end
+
+  always_comb begin
+    shadow_word = '0;
+    shadow_word.epoch = epoch_i.target;
+    shadow_word.label = shadow_label_q;
+    shadow_word.usable = shadow_usable_q & live_usable;
+    shadow_word.alive[NumNetPorts-1:0] = shadow_alive_q & link_up_i;
+    shadow_word.stability = count_q;
+    shadow_word.removal = removal_target_q;
+
+    active_word = '0;
+    active_word.epoch = epoch_i.active;
+    active_word.label = active_label_q;
+    active_word.usable = active_usable_q & live_usable;
+    active_word.alive[NumNetPorts-1:0] = active_alive_q & link_up_i;
+    active_word.stability = diameter_q;
+    active_word.removal = removal_active_q;
+    active_word.settled = settled_q;
+  end
+
+  assign route_shadow = (labeling && (epoch_i.route == epoch_i.target)) || run_i;
+  assign own_word_o   = route_shadow ? shadow_word : active_word;
+
+  // NEIGHBOR WORDS OF THE ROUTE EPOCH
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_route_word
+    logic [1:0] hit;
+
+    for (genvar b = 0; b < 2; b++) begin : g_hit
+      assign hit[b] = bank_valid_q[b][n] && (bank_word_q[b][n].epoch == epoch_i.route);
+    end
+
+    always_comb begin
+      neighbor_word_o[n] = '0;
+      if (link_up_i[n]) begin
+        if (hit[0]) neighbor_word_o[n] = bank_word_q[0][n];
+        else if (hit[1]) neighbor_word_o[n] = bank_word_q[1][n];
+      end
+    end
+  end
+
+  // TRANSMIT
+
+  // Sends pause for the cycles in which a new epoch's labels are still being refilled
+  logic        [RefreshWidth-1:0] refresh_q;
+  logic                           refresh_due;
+  logic        [  FlushWidth-1:0] flush_q;
+  logic                           sendable;
+  sr_sb_word_t                    advert;
+  sr_sb_word_t                    advert_q;
+  logic                           advert_changed;
+  logic        [ NumNetPorts-1:0] owed_q;  // a refresh or a link rise not yet served
+  logic        [ NumNetPorts-1:0] wants;  // neighbor labels this epoch and needs fresh words
+  logic        [ NumNetPorts-1:0] send;
+
+  assign refresh_due    = refresh_q == RefreshLast;
+  assign sendable       = epoch_valid && !start_i && (flush_q == '0);
+  assign advert         = (labeling || run_i) ? shadow_word : active_word;
+  assign advert_changed = advert != advert_q;
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_wants
+    assign wants[n] = known_q[n] && (rx_word_q[n].epoch == advert.epoch) &&
+        (rx_word_q[n].stability < diameter_q);
+  end
+
+  assign send = link_up_i & {NumNetPorts{sendable}} &
+      (owed_q | wants | {NumNetPorts{advert_changed | refresh_due}} | (link_up_i & ~link_up_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_q <= '0;
+      flush_q   <= '0;
+      advert_q  <= '0;
+      owed_q    <= '0;
+    end else begin
+      refresh_q <= refresh_due ? '0 : refresh_q + 1'b1;
+      if (start_i) flush_q <= FlushWidth'(2);
+      else if (flush_q != '0) flush_q <= flush_q - 1'b1;
+      if (sendable) advert_q <= advert;
+      owed_q <= link_up_i & ~send &
+          (owed_q | {NumNetPorts{refresh_due}} | (link_up_i & ~link_up_q));
     end
   end
 
@@ -103,26 +557,8 @@ module sr_label_engine
       end else begin
         sideband_o[n].valid <= send[n];
         if (send[n]) begin
-          sideband_o[n].word <= own_word_o;
+          sideband_o[n].word <= advert;
         end
-      end
-    end
-  end
-
-  // RECEIVE
-
-  // A word is taken only while the link is up, and the stored word is dropped when it goes down
-  for (genvar n = 0; n < NumNetPorts; n++) begin : g_rx
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        neighbor_word_o[n]  <= '0;
-        neighbor_known_o[n] <= 1'b0;
-      end else if (!link_up_i[n]) begin
-        neighbor_word_o[n]  <= '0;
-        neighbor_known_o[n] <= 1'b0;
-      end else if (sideband_i[n].valid) begin
-        neighbor_word_o[n]  <= sideband_i[n].word;
-        neighbor_known_o[n] <= 1'b1;
       end
     end
   end
@@ -134,37 +570,77 @@ module sr_label_engine
   /* verilator lint_off SYNCASYNCNET */
   localparam int unsigned GapWidth = RefreshWidth + 2;
 
-  logic [NumNetPorts-1:0][GapWidth-1:0] gap_q;  // cycles since the last word sent on a live link
+  logic [NumNetPorts-1:0][GapWidth-1:0] gap_q;  // sendable cycles since the last word on a live link
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_assert
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         gap_q[n] <= '0;
-      end else if (!link_up_i[n] || sideband_o[n].valid) begin
+      end else if (!link_up_i[n] || send[n]) begin
         gap_q[n] <= '0;
-      end else begin
+      end else if (sendable) begin
         gap_q[n] <= gap_q[n] + 1'b1;
       end
     end
 
+    SendOnLiveLink :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sideband_o[n].valid |-> $past(
         link_up_i[n]
     ));
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) link_up_i[n] && !$past(
-        link_up_i[n]
-    ) |=> sideband_o[n].valid);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_i[n] |=> !neighbor_known_o[n]);
-
+    RefreshKept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         gap_q[n] < GapWidth'(Cfg.RefreshPeriod));
 
+    ReservedZero :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sideband_o[n].word.reserved == '0);
+
+    NoWordWithoutEpoch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) send[n] |-> epoch_valid);
+
+    DeadPortMasked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !link_up_i[n] |-> (neighbor_word_o[n] == '0) && !port_up_o[n+1]);
+
+    OneBankPerEpoch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(bank_valid_q[0][n] && bank_valid_q[1][n] &&
+          (bank_word_q[0][n].epoch == bank_word_q[1][n].epoch)));
+
+    // One cycle after a start every kept target entry belongs to the target epoch
+    TargetBankTagged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        labeling && !start_i && target_valid[n] |-> target_word[n].epoch == epoch_i.target);
   end
 
-  if (Cfg.RefreshPeriod < 2) begin : g_refresh_check
-    $error("RefreshPeriod must be at least 2");
+  LocalPortUp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_up_o[0]);
+
+  CountBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= diameter_q);
+
+  CountClearedOnStart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |=> count_q == '0);
+
+  SettledOnlyInIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !idle |=> settled_q == '0);
+
+  NewerIsNewer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) newer_valid_o && epoch_valid && $past(
+      epoch_valid
+  ) && !$past(
+      start_i
+  ) && $stable(
+      epoch_i.target
+  ) |-> epoch_newer(
+      newer_epoch_o, epoch_i.target
+  ));
+
+  RouteWordEpoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_word_o.epoch == epoch_i.route);
+
+  if (Cfg.RefreshPeriod < 4) begin : g_refresh_check
+    $error("RefreshPeriod must be at least 4");
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

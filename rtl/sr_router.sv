@@ -49,6 +49,8 @@ module sr_router
   logic                                newer_valid;
   sr_epoch_t                           newer_epoch;
   logic                                labels_stable;
+  logic            [StabilityWidth-1:0] settled;
+  logic                                peers_ran;
   sr_ctrl_cmd_t                        ctrl_cmd;
   sr_ctrl_status_t                     ctrl_status;
 
@@ -79,6 +81,8 @@ module sr_router
       .newer_valid_o  (newer_valid),
       .newer_epoch_o  (newer_epoch),
       .stable_o       (labels_stable),
+      .settled_o      (settled),
+      .peers_ran_o    (peers_ran),
       .own_word_o     (own_word),
       .neighbor_word_o(neighbor_word),
       .port_up_o      (port_up),
@@ -98,6 +102,8 @@ module sr_router
       .newer_valid_i     (newer_valid),
       .newer_epoch_i     (newer_epoch),
       .stable_i          (labels_stable),
+      .settled_i         (settled),
+      .peers_ran_i       (peers_ran),
       .label_i           (own_label),
       .drain_i           (drain),
       .empty_i           (port_empty),
