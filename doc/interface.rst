@@ -266,7 +266,7 @@ Selection
 The route offers the candidates and the router chooses among them when the head is decoded and allocated:
 
 - With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is held by another packet.
-- With ``equal`` set, either candidate whose output VC is free can be taken. Which one is free to the implementation.
+- With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
 - An ordered packet waits for candidate 0.
 
 Residual failures

@@ -19,6 +19,9 @@ module sr_input_buffer
     input sr_epoch_state_t                   epoch_i,
     input logic                              link_up_i,
 
+    input logic [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
+    input logic [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
+
     // Stage 1, registered here
     input  sr_flit_t              flit_i,
     output logic     [NumVcs-1:0] stage_valid_o,
@@ -166,6 +169,7 @@ module sr_input_buffer
   logic       [     NumVcs-1:0] vc_sink;
   logic       [     NumVcs-1:0] decode_ok;
   logic       [     NumVcs-1:0] rewind;
+  logic       [     NumVcs-1:0] stray;  // read void after a rewind
   logic       [     NumVcs-1:0] front_ready;
   logic       [     NumVcs-1:0] tail_read;
   logic       [     NumVcs-1:0] behind_tail;  // head queued behind the tail read now
@@ -191,7 +195,7 @@ module sr_input_buffer
   // cycle, and the decode overwrites it only at the clock edge.
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      tail_read[v] = read[v] && front_ctrl[v].tail && (unread_q[v] != '0);
+      tail_read[v] = read[v] && !stray[v] && front_ctrl[v].tail && (unread_q[v] != '0);
       behind_tail[v] = tail_read[v] && (unread_q[v] > CountWidth'(1));
       behind_in_stage[v] = tail_read[v] && (unread_q[v] == CountWidth'(1)) && incoming[v] &&
           stage_q.head;
@@ -454,6 +458,8 @@ module sr_input_buffer
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .epoch_i           (epoch_i),
+        .ovc_free_i        (ovc_free_i),
+        .ovc_credit_i      (ovc_credit_i),
         .port_up_i         (port_up_q),
         .arrive_i          (incoming[v]),
         .arrive_head_i     (stage_q.head),
@@ -480,6 +486,7 @@ module sr_input_buffer
         .read_i            (read[v]),
         .drop_i            (drop[v]),
         .poison_tail_o     (poison_tail[v]),
+        .stray_o           (stray[v]),
         .out_vc_o          (out_vc[v]),
         .out_route_o       (out_route[v]),
         .out_epoch_o       (out_epoch[v]),
@@ -509,7 +516,7 @@ module sr_input_buffer
 
   assign read_slot = front_q[read_vc];
   assign read_ctrl = ctrl_q[read_slot];
-  assign read_void = st_grant_i.valid && poison_tail[read_vc];
+  assign read_void = st_grant_i.valid && (poison_tail[read_vc] || stray[read_vc]);
 
   // An ejected head keeps the route of this router. A poisoned tail has no slot and
   // carries zero data.
@@ -633,7 +640,7 @@ module sr_input_buffer
 
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      advance[v]  = (read[v] && !poison_tail[v]) || drop[v];
+      advance[v]  = (read[v] && !poison_tail[v] && !stray[v]) || drop[v];
       released[v] = release_valid && (release_vc == VcWidth'(v));
     end
   end

@@ -75,6 +75,8 @@ module sr_input_port
       .neighbor_word_i(neighbor_word_i),
       .port_up_i      (port_up_i),
       .epoch_i        (epoch_i),
+      .ovc_free_i     (ovc_free_i),
+      .ovc_credit_i   (ovc_credit_i),
       .link_up_i      (link_up_i),
       .flit_i         (link_flit),
       .stage_valid_o  (stage_valid),
@@ -92,9 +94,6 @@ module sr_input_port
       .record_o       (record_o),
       .record_ready_i (record_ready_i)
   );
-
-  logic unused_ovc_state;
-  assign unused_ovc_state = ^{ovc_free_i, ovc_credit_i};
 
   // CREDIT-INIT CONDITIONS
 

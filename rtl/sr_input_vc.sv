@@ -11,8 +11,10 @@ module sr_input_vc
     input logic clk_i,
     input logic rst_ni,
 
-    input sr_epoch_state_t                epoch_i,
-    input logic            [NumPorts-1:0] port_up_i, // registered copy
+    input sr_epoch_state_t                            epoch_i,
+    input logic            [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
+    input logic            [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
+    input logic            [NumPorts-1:0]             port_up_i,     // registered copy
 
     // Arrival in stage 2
     input logic       arrive_i,
@@ -50,6 +52,7 @@ module sr_input_vc
     input  logic                     read_i,
     input  logic                     drop_i,
     output logic                     poison_tail_o,  // next read is the poisoned tail
+    output logic                     stray_o,        // read granted before a rewind
     output logic      [ VcWidth-1:0] out_vc_o,
     output sr_route_t                out_route_o,
     output sr_epoch_t                out_epoch_o,
@@ -138,6 +141,30 @@ module sr_input_vc
   end
 
   assign pref = cand_up[pref_q] ? pref_q : !pref_q;
+
+  // EQUAL CHOICE
+
+  // Rank of each candidate from the output VC state, free with a credit first
+  logic [2**PortWidth-1:0][NumVcs-1:0] free_wide;
+  logic [2**PortWidth-1:0][NumVcs-1:0] credit_wide;
+  logic [             1:0][       1:0] rank;
+  logic                                pref_next;
+
+  assign free_wide   = (2 ** PortWidth * NumVcs)'(ovc_free_i);
+  assign credit_wide = (2 ** PortWidth * NumVcs)'(ovc_credit_i);
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      logic free;
+      logic credit;
+      free    = free_wide[cand_port_q[c]][cand_vc_q[c]];
+      credit  = credit_wide[cand_port_q[c]][cand_vc_q[c]];
+      rank[c] = !cand_up[c] ? 2'd0 : (free && credit) ? 2'd2 : free ? 2'd1 : 2'd0;
+    end
+    pref_next = pref_q;
+    if (rank[1] > rank[0]) pref_next = 1'b1;
+    if (rank[0] > rank[1]) pref_next = 1'b0;
+  end
   assign all_down = (cand_valid_q != '0) && (cand_up == '0);
   assign reroute_need = stale_q || (all_down && (epoch_i.phase != EpochLabeling));
   assign out_port = cand_port_q[cand_q];
@@ -161,13 +188,20 @@ module sr_input_vc
   assign cand    = (state_q == VcActive) ? cand_q : va_grant_i.cand;
 
   assign poison_current = poison_q && heads_none && (state_q != VcIdle);
-  assign virtual_read = read_i && (unread_i == '0);
+  // A switch request raised in the cycle of a rewind can still be granted. That read
+  // finds the VC waiting again and is void.
+  logic rewound_q;
+  logic read;
+
+  assign read = read_i && !rewound_q;
+  assign stray_o = read_i && rewound_q;
+  assign virtual_read = read && (unread_i == '0);
 
   // Another flit of the worm exists beyond the one read this cycle
   always_comb begin
     if (virtual_read) begin
       more = 1'b0;
-    end else if (read_i) begin
+    end else if (read) begin
       more = !front_tail_i && ((unread_i > CountWidth'(1)) ||
                                ((unread_i == CountWidth'(1)) && incoming_i) || poison_current);
     end else begin
@@ -222,7 +256,12 @@ module sr_input_vc
   assign cut = (state_q == VcActive) && head_sent_q && !up[out_port];
 
   // Port seen down before the head was read: back to allocation
-  assign retreat = (state_q == VcActive) && !head_read_q && !read_i && !up[out_port];
+  assign retreat = (state_q == VcActive) && !head_read_q && !read && !up[out_port];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rewound_q <= 1'b0;
+    else rewound_q <= rewind_o;
+  end
 
   // QUEUED HEADS AND DRAIN
 
@@ -413,7 +452,9 @@ module sr_input_vc
         cand_q  <= va_grant_i.cand;
       end
 
-      if (read_i) begin
+      if (waiting && equal_q) pref_q <= pref_next;
+
+      if (read) begin
         head_read_q <= 1'b1;
         if (front_tail_i || virtual_read) state_q <= VcIdle;
       end
@@ -426,7 +467,7 @@ module sr_input_vc
       if (drop_i && front_tail_i) state_q <= VcIdle;
       if (sink_stop) state_q <= VcIdle;
 
-      if (cut && !(read_i && (front_tail_i || virtual_read))) state_q <= VcSink;
+      if (cut && !(read && (front_tail_i || virtual_read))) state_q <= VcSink;
 
       if (rewind_o || retreat) begin
         state_q     <= VcWait;
@@ -435,7 +476,7 @@ module sr_input_vc
       end
 
       // Age counts the cycles the head lost in allocation
-      if ((state_q == VcWait || state_q == VcActive) && !head_read_q && !read_i && !first_q &&
+      if ((state_q == VcWait || state_q == VcActive) && !head_read_q && !read && !first_q &&
           (age_q != AgeMax)) begin
         age_q <= age_q + 1'b1;
       end
@@ -461,7 +502,7 @@ module sr_input_vc
   /* verilator lint_off SYNCASYNCNET */
   DecodeWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decode_i && !redecode_i |-> state_q == VcIdle || (read_i && front_tail_i));
+      decode_i && !redecode_i |-> state_q == VcIdle || (read && front_tail_i));
 
   RedecodeWhenWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -472,7 +513,10 @@ module sr_input_vc
 
   ReadWhenActive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_i |-> active && (unread_i != '0 || poison_current));
+      read |-> active && (unread_i != '0 || poison_current));
+
+  StrayReadFindsWaitingHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_o |-> state_q == VcWait);
 
   DropWhenSinking :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -147,6 +147,8 @@ module sr_local_input
       .neighbor_word_i(neighbor_word_i),
       .port_up_i      (port_up_i),
       .epoch_i        (epoch_i),
+      .ovc_free_i     (ovc_free_i),
+      .ovc_credit_i   (ovc_credit_i),
       .link_up_i      (1'b1),
       .flit_i         (write_flit),
       .stage_valid_o  (stage_valid),
@@ -166,9 +168,6 @@ module sr_local_input
   );
 
   assign empty_o = buffer_empty && !skid_q.valid;
-
-  logic unused_ovc_state;
-  assign unused_ovc_state = ^{ovc_free_i, ovc_credit_i};
 
   // HEAD ADMISSION
 
