@@ -56,6 +56,18 @@ module sr_label_engine
   logic epoch_valid;
   logic labeling;  // router holds an epoch and is outside idle
 
+  // Balanced minimum over the ports, so the compare depth grows with the log of the ports
+  function automatic count_t min_tree(count_t [NumNetPorts-1:0] values);
+    count_t level[NumNetPorts];
+    for (int unsigned i = 0; i < NumNetPorts; i++) level[i] = values[i];
+    for (int unsigned span = 1; span < NumNetPorts; span = span * 2) begin
+      for (int unsigned i = 0; i + span < NumNetPorts; i = i + 2 * span) begin
+        if (level[i+span] < level[i]) level[i] = level[i+span];
+      end
+    end
+    return level[0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) held_q <= 1'b0;
     else if (start_i) held_q <= 1'b1;
@@ -131,6 +143,7 @@ module sr_label_engine
   // A router without an epoch takes any word. The choice is registered, so the controller
   // compares the epoch with its target again before it starts one.
   logic      [NumNetPorts-1:0] rx_newer;
+  logic      [NumNetPorts-1:0] newer_first;
   logic                        newer_any;
   sr_epoch_t                   newer_pick;
   logic                        newer_valid_q;
@@ -143,10 +156,11 @@ module sr_label_engine
   end
 
   always_comb begin
-    newer_any  = |rx_newer;
-    newer_pick = '0;
-    for (int n = NumNetPorts - 1; n >= 0; n--) begin
-      if (rx_newer[n]) newer_pick = rx_word_q[n].epoch;
+    newer_any   = |rx_newer;
+    newer_first = rx_newer & ~(rx_newer - 1'b1);
+    newer_pick  = '0;
+    for (int unsigned n = 0; n < NumNetPorts; n++) begin
+      newer_pick |= newer_first[n] ? rx_word_q[n].epoch : '0;
     end
   end
 
@@ -309,12 +323,13 @@ module sr_label_engine
   count_t peer_min_d;
 
   always_comb begin
-    peer_min_d = '1;
+    count_t [NumNetPorts-1:0] peer_count;
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
-      count_t peer_count;
-      peer_count = target_valid[n] ? target_word[n].stability : '0;
-      if (link_up_q[n] && (peer_count < peer_min_d)) peer_min_d = peer_count;
+      if (!link_up_q[n]) peer_count[n] = '1;
+      else if (target_valid[n]) peer_count[n] = target_word[n].stability;
+      else peer_count[n] = '0;
     end
+    peer_min_d = min_tree(peer_count);
   end
 
   labels_t                   label_next_q;
@@ -418,16 +433,16 @@ module sr_label_engine
   assign idle = epoch_valid && (epoch_i.phase == EpochIdle);
 
   always_comb begin
-    settled_min_d = '1;
-    peers_ran_d   = 1'b1;
+    count_t [NumNetPorts-1:0] peer_settled;
+    peers_ran_d = 1'b1;
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
-      logic   same;
-      count_t peer_settled;
-      same         = known_q[n] && (rx_word_q[n].epoch == epoch_i.active);
-      peer_settled = same ? rx_word_q[n].settled : '0;
-      if (link_up_q[n] && (peer_settled < settled_min_d)) settled_min_d = peer_settled;
-      if (link_up_q[n] && (peer_settled == '0)) peers_ran_d = 1'b0;
+      if (!link_up_q[n]) peer_settled[n] = '1;
+      else if (known_q[n] && (rx_word_q[n].epoch == epoch_i.active))
+        peer_settled[n] = rx_word_q[n].settled;
+      else peer_settled[n] = '0;
+      if (peer_settled[n] == '0) peers_ran_d = 1'b0;
     end
+    settled_min_d = min_tree(peer_settled);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
