@@ -11,6 +11,7 @@ package sr_pkg;
     int unsigned BufDepth;       // flit slots per input port
     int unsigned ReservedPerVc;  // slots held back for each VC
     int unsigned LinkLatency;    // W, one-way cycles pin to pin
+    int unsigned LinkSkew;       // most cycles between the two ends seeing a link fall
     int unsigned EjectDepth;     // per-class eject queue entries
     int unsigned RecordDepth;    // fault record queue entries
     int unsigned RefreshPeriod;  // cycles between sideband refreshes
@@ -21,6 +22,7 @@ package sr_pkg;
       BufDepth: 32,
       ReservedPerVc: 2,
       LinkLatency: 10,
+      LinkSkew: 12,
       EjectDepth: 4,
       RecordDepth: 16,
       RefreshPeriod: 64
@@ -31,6 +33,7 @@ package sr_pkg;
       BufDepth: 32,
       ReservedPerVc: 2,
       LinkLatency: 10,
+      LinkSkew: 12,
       EjectDepth: 4,
       RecordDepth: 16,
       RefreshPeriod: 64
