@@ -224,7 +224,7 @@ module sr_output_port
 
   // PACKET HISTORY
 
-  localparam int unsigned HistoryDepth = Cfg.LinkLatency;
+  localparam int unsigned HistoryDepth = Cfg.LinkLatency + Cfg.LinkSkew;
   localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
 
   typedef logic [HistoryWidth-1:0] history_index_t;
@@ -255,7 +255,7 @@ module sr_output_port
     end
   end
 
-  // One slot per cycle of the last LinkLatency, written every cycle
+  // One slot for each of the last LinkLatency + LinkSkew cycles, written every cycle
   logic                              tail_sent;
   logic                              link_drop;
   history_index_t                    history_slot_q;
