@@ -19,6 +19,7 @@ testbench                 what it does
 ``tb_route_enum``         model only: all pairs on the fault-free meshes, and every single-link fault
 ``tb_input_port``         one network input port against a modeled link partner, allocators and downstream
 ``tb_alloc``              the VC and switch allocators together, random and directed
+``tb_regs``               the APB register block against its own register model and a modeled reconfiguration controller
 ``tb_mesh``               the 4x4x4 mesh of 64 routers or the 3x3x3x3 mesh of 81, with link partners, NI models and monitors
 ========================  ==================================================================================================
 
@@ -37,6 +38,10 @@ test                              purpose
 ``route_enum_3d``, ``_4d``        every pair arrives in the Manhattan distance on fault-free meshes; residual-failure report
 ``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
 ``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
+``regs_3d_map``, ``regs_4d_map``  every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
+``regs_*_events_seed*``           each meeting case of the register map, interrupt enables, ``ERRORS`` per port, node removal
+``regs_*_random_seed*``           random transfers with controller events forced into the same and neighboring cycles
+``regs_3d_reset``, ``_4d_reset``  reset before, within and between transfers, each followed by an access in its first cycle
 ``mesh_latency_3d``, ``_4d``      head latency from every input of an interior router, local included, on an idle mesh
 ``mesh_streaming``                17-flit packets leave on consecutive cycles
 ``mesh_single_vc_stream``         one VC streaming alone, rate against the stated limit
@@ -64,6 +69,37 @@ accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 
 The 3D figures are fractions of the bisection bound of 1 flit per node per cycle, and the 4D figures are flits per node per cycle. The 3D target of 0.60 is missed.
+
+Stall accounting
+================
+
+``dv/tb/sr_tb_stall.sv`` is a monitor bound into ``tb_mesh``. It watches only the routers' top-level ports and, for every router, prints one table row at the end of each measurement window of the uniform scenarios, followed by a summary line. It counts:
+
+- head latency beyond the idle 4 cycles, from a head on ``flit_i`` (link up) or taken at the local input to its first cycle on ``flit_o`` (link up) or ``eject_flit_o``,
+- credit stalls, the cycles in which an output VC carries an open worm, a flit of that packet is held in the router, and the sender rule of the Credits section (``out[v]``, the pool in use, the share limit and credit-init) allows that VC no flit,
+- held heads, the cycles with ``inject_valid_i`` high, ``inject_ready_o`` low and a head offered,
+- eject idle cycles, in which a class has a packet open on the eject channel and ``eject_valid_o`` is low,
+- the pool in use at each network input buffer, flits received less credits returned, above two per VC, as a mean over ports and cycles and a maximum,
+- the utilization of the cut between x = 1 and x = 2 (between x = 0 and x = 1 in the radix-3 4D mesh), flits sent across it in both directions over the channels times the window.
+
+Credits are counted at the sender's pins, one cycle ahead of its credit input register, and heads of sunk packets are left out. The credit stall does not cover heads that wait for an output VC.
+
+The figures below are the first measurement (``make test TESTS=uniform_3d_seed21``), taken as a baseline before any change aimed at throughput. Credit stalls, held heads and eject idle cycles are counts per router over the 2,000-cycle window. The excess mean is over all heads, the pool mean over all input buffers and cycles, and the maxima are over all routers.
+
+====  ========  ============  ==========  ============  ===========  ==========  =========  ========  ===============
+load  accepted  excess mean   excess max  credit stall  inject held  eject idle  pool mean  pool max  cut utilization
+====  ========  ============  ==========  ============  ===========  ==========  =========  ========  ===============
+0.20  0.196     0.71          39          14            0.7          94          0.45       17        0.206
+0.30  0.297     1.74          87          67            2.5          268         0.82       18        0.302
+0.40  0.398     4.51          233         307           10           553         1.70       22        0.417
+0.45  0.440     9.36          394         826           28           778         2.89       24        0.449
+0.50  0.449     19.5          468         1,930         89           945         4.77       24        0.463
+0.55  0.441     26.6          733         2,607         140          969         5.62       24        0.444
+0.60  0.428     29.1          850         2,833         188          925         5.67       24        0.436
+0.70  0.441     29.9          1,002       2,814         203          992         5.71       24        0.452
+====  ========  ============  ==========  ============  ===========  ==========  =========  ========  ===============
+
+From 0.45 on some input buffer has its whole pool in use and the accepted rate stays between 0.43 and 0.45. Credit stalls grow about ninefold from 0.40 to 0.60. The worst router for credit stalls lies in the middle two x columns at every load, for example (2,2,3) with 4,501 stalled cycles at 0.50. Eject idle cycles, in which a delivered packet waits for its next flit, level off near 950 per router from 0.50 on.
 
 Residual routing failures
 =========================
