@@ -383,11 +383,11 @@ Every route a router computes carries ``route`` of its epoch state in the header
 
 We add these rules for the input ports:
 
-- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor carry their epochs in order, so each input VC counts its queued heads and how many of the oldest are old. When ``target`` changes, every head already held counts as old until it is allocated or re-routed, whatever its epoch.
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head rewound after its port went down (see Link down at the sender) is no longer allocated, and its bit is set again when its epoch is older than ``target``.
 - A re-route recomputes the route for this router with the arrival port of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. At the local input the head is re-routed as fresh.
 - The own word describes the route epoch in idle and draining. While labeling it already describes ``target``, so a head that needs a re-route then waits at the front of its VC, with no VC request, until the phase is draining or idle.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
-- The ``epoch`` written into a forwarded head is ``route`` of the cycle in which its next-hop routes were computed, the cycle after its decode or re-route, because those routes read the neighbor words of that epoch.
+- The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the neighbor words of that epoch.
 
 Epoch-change indication
 -----------------------

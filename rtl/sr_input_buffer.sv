@@ -359,14 +359,6 @@ module sr_input_buffer
     end
   end
 
-  // Routes take the words of the route epoch, and the epoch goes with them
-  sr_epoch_t rc_epoch_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rc_epoch_q <= '0;
-    else rc_epoch_q <= epoch_i.route;
-  end
-
   for (genvar c = 0; c < 2; c++) begin : g_next_route
     sr_port_t                         port;
     logic        [WordIndexWidth-1:0] word_index;
@@ -476,7 +468,7 @@ module sr_input_buffer
         .decode_ok_o       (decode_ok[v]),
         .next_route_valid_i(rc_valid_q && (rc_vc_q == VcWidth'(v))),
         .next_route_i      (next_route),
-        .next_epoch_i      (rc_epoch_q),
+        .next_epoch_i      (epoch_i.route),
         .unread_i          (unread_q[v]),
         .incoming_i        (incoming[v]),
         .front_tail_i      (front_ctrl[v].tail),
@@ -500,7 +492,6 @@ module sr_input_buffer
         .packet_take_i     (packet_take[v]),
         .trunc_record_o    (trunc_record[v]),
         .trunc_take_i      (trunc_take[v]),
-        .drain_o           (drain_o[v]),
         .busy_o            (vc_busy[v]),
         .poison_o          (poison_o[v])
     );
@@ -781,6 +772,65 @@ module sr_input_buffer
 
   assign empty_o = (held_q == '0) && !stage_q.valid && (vc_busy == '0);
 
+  // OLD-EPOCH HEADS
+
+  // Each held head has its own old bit, because a neighbor can send a head routed under
+  // an older epoch after one routed under a newer epoch. A head counts from its write
+  // cycle, before its bit is set.
+  logic      [Depth-1:0]              old_q;
+  logic      [Depth-1:0][VcWidth-1:0] slot_vc_q;
+  sr_epoch_t                          target_q;
+  slot_t                              decode_slot;
+
+  function automatic logic newer(sr_epoch_t a, sr_epoch_t b);
+    sr_epoch_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[EpochWidth-1];
+  endfunction
+
+  assign decode_slot = use_front ? queued_slot[front_vc] : write_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_q     <= '0;
+      slot_vc_q <= '0;
+      target_q  <= '0;
+    end else begin
+      target_q <= epoch_i.target;
+
+      if (stage_q.valid) begin
+        old_q[write_slot]     <= stage_q.head && newer(epoch_i.target, stage_header.epoch);
+        slot_vc_q[write_slot] <= stage_q.vc;
+      end
+
+      if ((|decode) && !newer(epoch_i.target, header.epoch)) old_q[decode_slot] <= 1'b0;
+
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        if (va_grant_i[v].valid) old_q[front_q[v]] <= 1'b0;
+        if (rewind[v]) old_q[confirm_slot_q] <= newer(epoch_i.target, vc_info[v].epoch);
+      end
+
+      if (reroute_apply) old_q[front_q[reroute_vc_q]] <= 1'b0;
+
+      if (epoch_i.target != target_q) old_q <= '1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      drain_o[v] = 1'b0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (old_q[i] && !free_q[i] && ctrl_q[i].head && (slot_vc_q[i] == VcWidth'(v))) begin
+          drain_o[v] = 1'b1;
+        end
+      end
+      if (incoming[v] && stage_q.head && newer(epoch_i.target, stage_header.epoch)) begin
+        drain_o[v] = 1'b1;
+      end
+      if (epoch_i.phase == EpochIdle) drain_o[v] = 1'b0;
+    end
+  end
+
   // ASSERTIONS
 
 `ifndef SYNTHESIS
@@ -831,6 +881,10 @@ module sr_input_buffer
 
   ReroutedHeadStillWaits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_apply |-> !vc_idle[reroute_vc_q]);
+
+  DrainOnlyOutsideIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_o != '0 |-> epoch_i.phase != EpochIdle);
 
   EmptyNotDraining :
   assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o |-> drain_o == '0);

@@ -73,7 +73,6 @@ module sr_input_vc
     output sr_record_req_t trunc_record_o,
     input  logic           trunc_take_i,
 
-    output logic drain_o,
     output logic busy_o,
     output logic poison_o  // poisoned tail or its record pending
 );
@@ -263,44 +262,20 @@ module sr_input_vc
     else rewound_q <= rewind_o;
   end
 
-  // QUEUED HEADS AND DRAIN
+  // QUEUED HEADS
 
-  logic      [CountWidth-1:0] heads_q;  // heads in the queue not yet decoded
-  logic      [CountWidth-1:0] old_q;  // the oldest of them that count for drain
-  sr_epoch_t                  target_q;
-  logic                       arrive_head;
-  logic                       arrive_old;
-  logic                       take_head;
-  logic                       take_old;
+  logic [CountWidth-1:0] heads_q;  // heads in the queue not yet decoded
+  logic                  arrive_head;
+  logic                  take_head;
 
   assign heads_none  = (heads_q == '0);
   assign arrive_head = arrive_i && arrive_head_i;
-  assign arrive_old  = arrive_head && newer(epoch_i.target, arrive_header_i.epoch);
   assign take_head   = decode_i && !redecode_i;
 
-  // Heads from one neighbor carry epochs in order, so the old ones are at the front.
-  // Every head counts as old after the target moves.
-  assign take_old    = take_head && ((old_q != '0) || arrive_old);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      heads_q  <= '0;
-      old_q    <= '0;
-      target_q <= '0;
-    end else begin
-      target_q <= epoch_i.target;
-      heads_q  <= heads_q + CountWidth'(arrive_head) - CountWidth'(take_head);
-      if (epoch_i.target != target_q) begin
-        old_q <= heads_q + CountWidth'(arrive_head) - CountWidth'(take_head);
-      end else begin
-        old_q <= old_q + CountWidth'(arrive_old) - CountWidth'(take_old);
-      end
-    end
+    if (!rst_ni) heads_q <= '0;
+    else heads_q <= heads_q + CountWidth'(arrive_head) - CountWidth'(take_head);
   end
-
-  assign drain_o = (epoch_i.phase != EpochIdle) && ((old_q != '0) || ((state_q == VcWait) && newer(
-      epoch_i.target, info_q.epoch
-  )));
 
   // LINK DOWN AT THE RECEIVER
 
@@ -316,7 +291,8 @@ module sr_input_vc
 
   logic unused_arrive;
   assign unused_arrive = ^{arrive_header_i.route, arrive_header_i.age, arrive_header_i.ordered,
-                           arrive_header_i.msg_class};
+                           arrive_header_i.msg_class, arrive_header_i.epoch,
+                           epoch_i.target};
 
   // A worm being sunk ends with its last flit, without a poisoned tail
   assign sink_stop = (state_q == VcSink) && poison_current && (unread_i == '0) && !incoming_i;
@@ -578,11 +554,6 @@ module sr_input_vc
   PoisonedTailWhileDown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) virtual_read |-> poison_current);
 
-  DrainOnlyOutsideIdle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_o |-> epoch_i.phase != EpochIdle);
-
-  OldWithinHeads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) old_q <= heads_q);
 
   DecodeHasHead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
