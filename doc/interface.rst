@@ -138,7 +138,7 @@ Each input buffer holds 32 flits shared by the port's four VCs. Both ends apply 
 
 - Each VC owns two reserved slots. The other 24 form a shared pool.
 - For each VC the sender keeps ``out[v]``, the flits sent and not yet credited. The pool in use is the sum over VCs of ``max(0, out[v] - 2)``.
-- A flit on VC ``v`` can be sent when ``out[v] < 2``, or when the pool has been initialized and ``max(0, out[v] - 2) < 2 * (24 - pool in use)``. A VC therefore takes a pool slot only while its own share of the pool is below twice the free pool, which also keeps the pool in use below 24.
+- A flit on VC ``v`` can be sent when ``out[v] < 2``, or when the pool has been initialized and ``max(0, out[v] - 2) < 2 * (24 - pool in use)``. A VC therefore takes a pool slot only while its own share of the pool is below twice the free pool, which also keeps the pool in use at most 24.
 - The receiver returns one credit, ``credit.valid`` with ``credit.vc``, for each flit that leaves its buffer. At most one credit per port is returned per cycle.
 - Flits left in a VC from before the link came up return no credit, because the sender cleared its counts. A VC returns credits again once it has been empty since the link came up, which is also when its credit-init bit is driven.
 
@@ -152,10 +152,12 @@ VCs streaming on link  slots per VC  slots on the link       flits per cycle, 27
 1                      18            18                      0.667
 2                      12            24                      0.889
 3                      9             27                      1
-4                      8             32                      1
+4                      7 to 8        30                      1
 =====================  ============  ======================  =====================================
 
 We accept the lower rate of one or two VCs streaming alone, because without the limit a VC blocked downstream keeps the whole pool and leaves every other VC of the link its two reserved slots per loop.
+
+With four VCs streaming the shares settle at 6, 6, 5 and 5 pool slots, because a fifth taker would need a share below twice the two free slots. The 30 slots still cover the 27-cycle loop.
 
 The pool is shared by both classes. A blocked VC keeps the slots it holds, but it takes no new pool slot once its share reaches twice the free pool. One blocked VC therefore holds at most 16 pool slots, and two blocked VCs at most 22 (one takes 16 while alone, and the other can then take 6). When both VCs of one class are blocked, each VC of the other class keeps its two reserved slots, and the class can still take the last two pool slots. The other class thus moves at least six flits per credit loop on the link, and each of its VCs at least two, which is the guarantee the two classes give each other. Three blocked VCs can hold the whole pool. Because each class also ejects one packet at a time, one slow worm can set the delivery rate of its class at a node for as long as it lasts.
 
@@ -170,7 +172,7 @@ After reset and after every rise of ``link_up_i``, the sender holds no credits f
 - The receiver drives the pool bit while ``link_up_i`` is high, no VC holds more than two flits, and no flit has been placed in the pool since the link came up.
 - The sender takes a bit only while it waits for it. A VC whose bit has not been taken cannot send. Until the pool bit is taken, a VC can use only its reserved slots.
 
-Initializing each VC separately means that a VC whose old flits cannot leave does not hold back the credits of the other class. The bits are repeated every cycle until the first flit arrives, because the far end's ``link_up_i`` may rise later than the near end's.
+Initializing each VC separately means that a VC whose old flits cannot leave does not hold back the reserved slots of the other class. The pool is different: while any VC still holds more than two old flits after the link comes up, the pool bit is withheld, and every VC, of either class, has only its reserved slots (two flits per VC per credit loop). The guarantee between the classes under Credits holds from the cycle the pool bit is taken. The bits are repeated every cycle until the first flit arrives, because the far end's ``link_up_i`` may rise later than the near end's.
 
 Local port
 ==========
