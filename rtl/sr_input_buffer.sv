@@ -788,7 +788,8 @@ module sr_input_buffer
     return (diff != '0) && !diff[EpochWidth-1];
   endfunction
 
-  assign decode_slot = use_front ? queued_slot[front_vc] : write_slot;
+  // A head decoded from the input register is written in this cycle
+  assign decode_slot = header_from_stage ? write_slot : queued_slot[front_vc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -881,6 +882,10 @@ module sr_input_buffer
 
   ReroutedHeadStillWaits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_apply |-> !vc_idle[reroute_vc_q]);
+
+  DecodeSlotIsHead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|decode) && !header_from_stage |-> ctrl_q[decode_slot].head && !free_q[decode_slot]);
 
   DrainOnlyOutsideIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
