@@ -113,8 +113,10 @@ module sr_tb_link
       v = int'(flit.vc);
       `SR_CHECK(vc_ready[dir][v], $sformatf("link %m end %s: flit on VC %0d before its credit-init",
                                              dir == 0 ? "A" : "B", v));
+      // A VC takes a pool slot only while its own share is below twice the free pool
       `SR_CHECK(outstanding[dir][v] < Cfg.ReservedPerVc ||
-                (pool_ready[dir] && pool_in_use(dir) < PoolSlots),
+                (pool_ready[dir] &&
+                 outstanding[dir][v] - Cfg.ReservedPerVc < 2 * (PoolSlots - pool_in_use(dir))),
                 $sformatf("link %m end %s: flit on VC %0d with %0d outstanding, pool %0d of %0d, pool init %0d",
                           dir == 0 ? "A" : "B", v, outstanding[dir][v], pool_in_use(dir),
                           PoolSlots, pool_ready[dir]));

@@ -18,6 +18,7 @@ package sr_tb_pkg;
   localparam int unsigned IdWidth = 32;
   localparam int unsigned IndexWidth = 8;
   localparam int unsigned HeadPayloadLsb = HeaderWidth;
+  localparam int unsigned LinkWindow = 10;  // LinkLatency of both builds
 
   // RESULT LOG
 
@@ -62,6 +63,7 @@ package sr_tb_pkg;
     PacketInjecting,
     PacketInNetwork,
     PacketDelivered,
+    PacketPoisoned,                // delivered with a poisoned tail
     PacketLost
   } sr_tb_state_e;
 
@@ -83,6 +85,13 @@ package sr_tb_pkg;
     int           prev_channel;    // link channel the head arrived on, -1 when injected
     longint       head_seen;       // cycle the head reached at_node
     int unsigned  hops;
+    bit           affected;        // occupied a link when it failed
+    bit           excluded;        // to or from a faulty or removed node
+    bit           waived;          // no longer counted by the drain and watchdogs
+    bit           reported;        // cut, truncation or unconfirmed record seen
+    bit           cut;             // cut or truncation record seen
+    bit           sunk;            // routing-failure record seen
+    int unsigned  fences;          // epoch-change rises at the source before injection
   } sr_tb_packet_t;
 
   function automatic logic [127:0] payload(int unsigned id, int unsigned index);
@@ -98,6 +107,33 @@ package sr_tb_pkg;
   // Payload bits above the header of a head flit
   function automatic logic [127-HeaderWidth:0] head_payload(int unsigned id);
     return payload(id, 0);
+  endfunction
+
+  // Register offsets
+  localparam logic [11:0] RegEpoch = 12'h010;
+  localparam logic [11:0] RegOverride = 12'h018;
+  localparam logic [11:0] RegRemoval = 12'h01c;
+  localparam logic [11:0] RegRecordCount = 12'h020;
+  localparam logic [11:0] RegRecordLost = 12'h024;
+  localparam logic [11:0] RegRecordLow = 12'h028;
+  localparam logic [11:0] RegRecordHigh = 12'h02c;
+  localparam logic [11:0] RegRecordPop = 12'h030;
+  localparam logic [11:0] RegIrqStatus = 12'h040;
+  localparam logic [11:0] RegIrqEnable = 12'h044;
+  localparam logic [11:0] RegFlitIn = 12'h100;
+  localparam logic [11:0] RegFlitOut = 12'h104;
+  localparam logic [11:0] RegErrors = 12'h200;
+
+  localparam int unsigned IrqEpoch = 0;
+  localparam int unsigned IrqRecord = 1;
+  localparam int unsigned IrqOverflow = 2;
+  localparam int unsigned IrqRemoved = 3;
+
+  // Serial comparison of 4-bit epochs
+  function automatic bit epoch_newer(sr_epoch_t a, sr_epoch_t b);
+    sr_epoch_t diff;
+    diff = a - b;
+    return diff >= 1 && diff <= 7;
   endfunction
 
   // Port 1 + 2d is d+, port 2 + 2d is d-
@@ -122,12 +158,18 @@ package sr_tb_pkg;
     sr_tb_packet_t packets[];
     int unsigned   num_packets;
     int unsigned   outstanding;     // created and not delivered or lost
+    int unsigned   waived_count;    // outstanding, but allowed to be lost
     int unsigned   in_network;
     longint        inflight[int unsigned];
 
     // Flow order, (src * nodes + dst) * 2 + class
     int unsigned flow_next_inject[];
     int unsigned flow_next_eject[];
+    int          flow_last_eject[int unsigned];      // seq of the last ordered packet delivered
+    int          flow_unacked[int unsigned][$];
+    int unsigned fence_open[int unsigned];           // fence count at which the flow last passed
+    bit          epoch_change_now[MaxNodes];
+    longint      ack_timeout;
 
     // NI injection per node and class
     int unsigned source_queue[MaxNodes*2][$];
@@ -189,6 +231,46 @@ package sr_tb_pkg;
     longint e2e_timeout;
     longint stall_limit;
 
+    // Fault map as applied by the testbench, and one snapshot per epoch
+    bit          fault_mode;
+    sr_ref_mesh  fault_map;
+    sr_ref_mesh  epoch_map[16];
+    sr_ref_mesh  masked_map[16];
+    bit          masked_valid[16];
+    bit          epoch_known[16];
+    int unsigned epoch_generation[16];
+    int unsigned generation;
+    sr_epoch_t   newest_epoch;
+    longint      epoch_start_cycle[16];
+    sr_epoch_t   advertised[MaxNodes];            // epoch in the last sideband word of each router
+    bit          node_dead[MaxNodes];             // every link down and NI stopped
+    bit          node_removed[MaxNodes];          // removal commanded, no new head
+    int unsigned packet_records[MaxNodes][MaxPorts];
+    int unsigned fence_count[MaxNodes];           // rises of epoch_change_o per router
+
+    // Link tracking per direction, sender node * MaxNetPorts + port - 1
+    int          sent_open[MaxNodes*MaxNetPorts][NumVcs];
+    int          wire_worms[int][$];              // direction * NumVcs + vc, head sent and tail not received
+    bit          link_broken[MaxNodes*MaxNetPorts];
+    int          recent_tail_id[int][$];
+    longint      recent_tail_cycle[int][$];
+    longint      sent_count[MaxNodes*MaxNetPorts];
+    longint      received_count[MaxNodes*MaxNetPorts];  // indexed by the receiving end
+
+    // Records a packet may get: key {id, router, port, kind}
+    bit          record_allowed[longint];
+    int          tag_lookup[longint][$];
+    int unsigned records_seen[MaxNodes][MaxPorts];
+    int unsigned record_kinds[5];
+    int unsigned routing_failures_listed;
+    int unsigned record_errors;
+    string       first_record_error;
+    int unsigned account_errors;
+    string       first_account_error;
+    int unsigned reroutes_seen;
+    int unsigned ordered_restored;
+    longint      fault_cycle;
+
     function new(int unsigned num_dims, int unsigned radix);
       this.num_dims = num_dims;
       this.radix = radix;
@@ -205,12 +287,21 @@ package sr_tb_pkg;
       flow_next_eject = new[num_nodes * num_nodes * 2];
       e2e_timeout = 20000;
       stall_limit = 5000;
+      ack_timeout = 6000;
       gen_flits_min = 9;
       gen_flits_max = 9;
       gen_class_mask = 3;
       gen_queue_cap = 2;
       gen_hotspot = -1;
       eject_ready_pct = 100;
+      fault_map = new(num_dims, extent);
+      fault_map.compute_labels();
+      epoch_map[0] = mesh;
+      epoch_known[0] = 1;
+      epoch_start_cycle[0] = -1000;
+      newest_epoch = '0;
+      for (int n = 0; n < MaxNodes * MaxNetPorts; n++)
+        for (int v = 0; v < NumVcs; v++) sent_open[n][v] = -1;
       clear_state();
     endfunction
 
@@ -298,16 +389,30 @@ package sr_tb_pkg;
       packets[id].delivered = -1;
       packets[id].prev_channel = -1;
       packets[id].hops = 0;
+      packets[id].affected = 0;
+      packets[id].excluded = 0;
+      packets[id].waived = 0;
+      packets[id].reported = 0;
+      packets[id].cut = 0;
+      packets[id].sunk = 0;
+      packets[id].fences = 0;
+      tag_lookup[tag_key(src, dst, packets[id].tag)].push_back(id);
       source_queue[src * 2 + msg_class].push_back(id);
       outstanding++;
       return id;
     endfunction
 
+    function longint tag_key(int unsigned src, int unsigned dst, logic [15:0] tag);
+      return (longint'(src * MaxNodes + dst) << 16) | longint'(tag);
+    endfunction
+
     function int unsigned random_dst(int unsigned src);
       int unsigned dst;
       if (gen_hotspot >= 0) return gen_hotspot;
-      dst = $urandom_range(num_nodes - 2);
-      if (dst >= src) dst++;
+      do begin
+        dst = $urandom_range(num_nodes - 2);
+        if (dst >= src) dst++;
+      end while (node_dead[dst] || node_removed[dst]);
       return dst;
     endfunction
 
@@ -318,7 +423,7 @@ package sr_tb_pkg;
       if (!gen_enable) return;
       classes = (gen_class_mask == 3) ? 2 : 1;
       for (int unsigned n = 0; n < num_nodes; n++) begin
-        if (gen_hotspot == int'(n)) continue;
+        if (gen_hotspot == int'(n) || node_dead[n] || node_removed[n]) continue;
         for (int unsigned c = 0; c < 2; c++) begin
           int unsigned flits;
           if (!gen_class_mask[c]) continue;
@@ -341,9 +446,11 @@ package sr_tb_pkg;
       slot = node * 2 + msg_class;
       valid = 0;
       flit = '0;
+      if (node_dead[node]) return;
 
       if (inject_id[slot] < 0) begin
-        if (source_queue[slot].size() == 0) return;
+        if (source_queue[slot].size() == 0 || node_removed[node]) return;
+        if (ordered_fence(node, source_queue[slot][0])) return;
         inject_id[slot] = source_queue[slot].pop_front();
         inject_index[slot] = 0;
         packets[inject_id[slot]].state = PacketInjecting;
@@ -382,10 +489,37 @@ package sr_tb_pkg;
       if (inject_index[slot] == packets[id].flits) inject_id[slot] = -1;
     endfunction
 
+    // Ordering across an epoch change: once the router has raised
+    // epoch_change_o, an ordered head waits until every earlier ordered
+    // packet of its flow is acknowledged (delivered, or lost and reported).
+    function bit ordered_fence(int unsigned node, int unsigned id);
+      int unsigned flow;
+      if (!packets[id].ordered) return 0;
+      flow = flow_of(id);
+      if (fence_open[flow] == fence_count[node] && !epoch_change_now[node]) return 0;
+      while (flow_unacked[flow].size() != 0 && acknowledged(flow_unacked[flow][0]))
+        void'(flow_unacked[flow].pop_front());
+      foreach (flow_unacked[flow][i])
+        if (!acknowledged(flow_unacked[flow][i])) return 1;
+      if (!epoch_change_now[node]) fence_open[flow] = fence_count[node];
+      return 0;
+    endfunction
+
+    function bit acknowledged(int unsigned id);
+      if (packets[id].state == PacketDelivered || packets[id].state == PacketPoisoned) return 1;
+      if (packets[id].state == PacketLost) return 1;
+      if (packets[id].excluded || (packets[id].affected && packets[id].reported)) return 1;
+      return cycle - packets[id].injected > ack_timeout;
+    endfunction
+
     function void head_taken(int unsigned id);
       int unsigned src;
       src = packets[id].src;
-      if (packets[id].ordered) packets[id].seq = flow_next_inject[flow_of(id)]++;
+      packets[id].fences = fence_count[src];
+      if (packets[id].ordered) begin
+        packets[id].seq = flow_next_inject[flow_of(id)]++;
+        flow_unacked[flow_of(id)].push_back(id);
+      end
       packets[id].state = PacketInNetwork;
       packets[id].injected = cycle;
       packets[id].at_node = src;
@@ -396,6 +530,13 @@ package sr_tb_pkg;
       packets[id].head_seen = cycle;
       in_network++;
       inflight[id] = cycle;
+      if (fault_mode) begin
+        packets[id].route = epoch_map[newest_epoch].route_at(coords[src], PortLocal, 1'b1,
+                                                             coords[packets[id].dst], 2'd0, NetInc,
+                                                             packets[id].ordered, 1'b0);
+        if (node_dead[packets[id].dst] || node_removed[packets[id].dst]) exclude(id);
+        return;
+      end
       `SR_CHECK(!packets[id].route.sink && packets[id].route.cand_valid[0],
                        $sformatf("model gives no route for packet %0d from %s to %s", id,
                                  node_str(src), node_str(packets[id].dst)));
@@ -428,8 +569,8 @@ package sr_tb_pkg;
                                  packets[id].msg_class, packets[id].ordered, packets[id].tag,
                                  coords_str(header.dst, num_dims), coords_str(header.src, num_dims),
                                  header.msg_class, header.ordered, header.tag));
-      `SR_CHECK(header.epoch == '0,
-                       $sformatf("%s packet %0d: header epoch expected 0 seen %0d", where_code(node, code), id,
+      `SR_CHECK(epoch_known[header.epoch],
+                       $sformatf("%s packet %0d: header epoch %0d was never started", where_code(node, code), id,
                                  header.epoch));
     endfunction
 
@@ -441,7 +582,6 @@ package sr_tb_pkg;
       sr_route_t   expected;
       int unsigned next;
       sr_port_t    arrive;
-      bit          vc;
       int          channel;
 
       id = packet_of_head(flit, node, int'(port));
@@ -454,32 +594,38 @@ package sr_tb_pkg;
       `SR_CHECK(!flit.poison && flit.data[127:HeadPayloadLsb] == head_payload(id),
                        $sformatf("%s packet %0d: head payload or poison changed", where_port(node, port), id));
 
-      // Output port among the candidates
+      // The route used here is the one the head carried or, after a re-route
+      // at this router, the route under one of the live epochs
       route = packets[id].route;
-      `SR_CHECK((route.cand_valid[0] && route.cand_port[0] == port) ||
-                       (route.cand_valid[1] && route.cand_port[1] == port),
-                       $sformatf("%s packet %0d: output port not in route %s", where_port(node, port), id,
-                                 route_str(route)));
+      next = node_index(mesh.neighbor(coords[node], port));
+      arrive = reverse_port(port);
+      if (!hop_matches(id, route, port, flit, header, next, arrive, expected)) begin
+        sr_route_t fresh;
+        bit found;
+        found = 0;
+        if (fault_mode)
+          for (int e = 0; e < 32 && !found; e++) begin
+            sr_ref_mesh model;
+            if (!epoch_live(sr_epoch_t'(e % 16))) continue;
+            model = (e < 16) ? epoch_map[e] : masked(sr_epoch_t'(e % 16));
+            fresh = reroute(model, id, node);
+            if (hop_matches(id, fresh, port, flit, header, next, arrive, expected)) begin
+              found = 1;
+              route = fresh;
+              reroutes_seen++;
+            end
+          end
+        `SR_CHECK(found,
+                  $sformatf("%s packet %0d to %s: carried route %s, link VC %0d, epoch %0d, next route at %s seen %s, expected %s",
+                            where_port(node, port), id, node_str(packets[id].dst), route_str(packets[id].route),
+                            flit.vc, header.epoch, node_str(next), route_str(header.route), route_str(expected)));
+      end else begin
+        sr_tb_log::checks++;
+      end
       if (prefer_check && !route.equal)
         `SR_CHECK(route.cand_port[0] == port,
                          $sformatf("%s packet %0d: idle mesh, expected preferred port %0d",
                                    where_port(node, port), id, route.cand_port[0]));
-
-      // Link VC
-      vc = ref_vc(num_dims, route.plane, route.net, port);
-      `SR_CHECK(flit.vc == {packets[id].msg_class, vc},
-                       $sformatf("%s packet %0d: link VC expected %0d seen %0d (route %s)", where_port(node, port),
-                                 id, {packets[id].msg_class, vc}, flit.vc, route_str(route)));
-
-      // Rewritten route for the next router
-      next = node_index(mesh.neighbor(coords[node], port));
-      arrive = reverse_port(port);
-      expected = mesh.route_at(coords[next], arrive, 1'b0, coords[packets[id].dst], route.plane,
-                               route.net, packets[id].ordered, route.suspect);
-      `SR_CHECK(header.route == expected,
-                       $sformatf("%s packet %0d to %s: next route at %s expected %s seen %s",
-                                 where_port(node, port), id, node_str(packets[id].dst), node_str(next),
-                                 route_str(expected), route_str(header.route)));
 
       // Latency from arrival at this router
       if (latency_enable) record_latency(id, node, packets[id].arrive, route.equal);
@@ -496,6 +642,55 @@ package sr_tb_pkg;
       packets[id].route = header.route;
       packets[id].hops++;
       packets[id].head_seen = -1;
+    endfunction
+
+    // Port among the candidates, link VC from the tables and the rewritten
+    // route equal to the model's under the fault map of the header's epoch
+    function bit hop_matches(int unsigned id, sr_route_t route, sr_port_t port, sr_flit_t flit,
+                             sr_header_t header, int unsigned next, sr_port_t arrive,
+                             output sr_route_t expected);
+      bit vc;
+      expected = '0;
+      if (!((route.cand_valid[0] && route.cand_port[0] == port) ||
+            (route.cand_valid[1] && route.cand_port[1] == port)))
+        return 0;
+      vc = ref_vc(num_dims, route.plane, route.net, port);
+      if (flit.vc != {packets[id].msg_class, vc}) return 0;
+      if (!epoch_known[header.epoch]) return 0;
+      expected = epoch_map[header.epoch].route_at(coords[next], arrive, 1'b0, coords[packets[id].dst],
+                                                  route.plane, route.net, packets[id].ordered,
+                                                  route.suspect);
+      if (header.route == expected || !fault_mode) return header.route == expected;
+      return header.route == masked(header.epoch).route_at(coords[next], arrive, 1'b0, coords[packets[id].dst],
+                                                            route.plane, route.net, packets[id].ordered,
+                                                            route.suspect);
+    endfunction
+
+    // The labels of an epoch with the links that are down now cleared from
+    // the masks, as routers advertise them from the cycle a link is seen down
+    function sr_ref_mesh masked(sr_epoch_t epoch);
+      if (masked_valid[epoch]) return masked_map[epoch];
+      masked_map[epoch] = new(num_dims, extent);
+      foreach (epoch_map[epoch].faulty[i]) masked_map[epoch].faulty[i] = epoch_map[epoch].faulty[i];
+      foreach (epoch_map[epoch].labels[i]) masked_map[epoch].labels[i] = epoch_map[epoch].labels[i];
+      foreach (fault_map.link_is_down[i]) masked_map[epoch].link_is_down[i] = fault_map.link_is_down[i];
+      masked_valid[epoch] = 1;
+      return masked_map[epoch];
+    endfunction
+
+    // A re-route keeps the arrival port, plane, network and suspect flag the
+    // head carries, and is fresh only at the local input
+    function sr_route_t reroute(sr_ref_mesh model, int unsigned id, int unsigned node);
+      sr_route_t carried;
+      carried = packets[id].route;
+      return model.route_at(coords[node], packets[id].arrive, packets[id].arrive == PortLocal,
+                            coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
+                            carried.suspect);
+    endfunction
+
+    // Epochs whose routes can still be in the mesh
+    function bit epoch_live(sr_epoch_t epoch);
+      return epoch_known[epoch] && epoch_generation[epoch] + 4 > generation;
     endfunction
 
     // A head on flit_i, used only for latency
@@ -584,6 +779,71 @@ package sr_tb_pkg;
       packets[id].head_seen = -1;
     endfunction
 
+    // Without faults every ordered packet of a flow arrives in turn. A packet
+    // that was lost may leave a gap, and one that was in flight when the
+    // source's epoch-change indication rose may be overtaken by a later one.
+    // The destination NI restores that order from the number it carries.
+    function void ordered_arrival(int unsigned id, int unsigned node, int unsigned msg_class);
+      int unsigned flow;
+      flow = flow_of(id);
+      if (!fault_mode) begin
+        `SR_CHECK(packets[id].seq == flow_next_eject[flow],
+                  $sformatf("%s: ordered packet %0d from %s is number %0d of its flow, expected %0d",
+                            where_eject(node, msg_class), id, node_str(packets[id].src), packets[id].seq,
+                            flow_next_eject[flow]));
+        flow_next_eject[flow]++;
+        return;
+      end
+      if (flow_last_eject.exists(flow) && int'(packets[id].seq) < flow_last_eject[flow]) begin
+        int last;
+        last = flow_last_eject[flow];
+        `SR_CHECK(packets[id].fences < fence_count[packets[id].src] && overtaker_fenced(flow, last, id),
+                  $sformatf("%s: ordered packet %0d from %s is number %0d of its flow, after number %0d, and was not in flight at an epoch change",
+                            where_eject(node, msg_class), id, node_str(packets[id].src), packets[id].seq, last));
+        ordered_restored++;
+        return;
+      end
+      flow_last_eject[flow] = packets[id].seq;
+      sr_tb_log::checks++;
+    endfunction
+
+    // The overtaking packet was injected after an epoch-change rise that
+    // the overtaken one was already in flight for
+    function bit overtaker_fenced(int unsigned flow, int last_seq, int unsigned late);
+      for (int unsigned i = 0; i < num_packets; i++)
+        if (packets[i].ordered && flow_of(i) == flow && int'(packets[i].seq) == last_seq)
+          return packets[i].fences > packets[late].fences;
+      return 0;
+    endfunction
+
+    // A poisoned tail closes the open packet of its class
+    function void poisoned_tail(int unsigned node, int unsigned msg_class, sr_local_flit_t flit);
+      int unsigned slot;
+      int          id;
+      slot = node * 2 + msg_class;
+      id = eject_id[slot];
+      `SR_CHECK(id >= 0 && flit.tail && flit.data == '0,
+                $sformatf("%s: poisoned flit (tail %0d, data zero %0d) with open packet %0d",
+                          where_eject(node, msg_class), flit.tail, flit.data == '0, id));
+      account(packets[id].affected,
+              $sformatf("cycle %0d %s: packet %0d from %s arrived poisoned after %0d of %0d flits but never occupied a failed link",
+                        cycle, where_eject(node, msg_class), id, node_str(packets[id].src), eject_index[slot] + 1,
+                        packets[id].flits));
+      $display("packet %0d from %s to %s arrived poisoned after %0d of %0d flits, cycle %0d", id,
+               node_str(packets[id].src), node_str(node), eject_index[slot] + 1, packets[id].flits, cycle);
+      packets[id].state = PacketPoisoned;
+      packets[id].delivered = cycle;
+      eject_id[slot] = -1;
+      retire(id);
+    endfunction
+
+    function void retire(int unsigned id);
+      outstanding--;
+      in_network--;
+      inflight.delete(id);
+      if (packets[id].waived) waived_count--;
+    endfunction
+
     function void eject_take(int unsigned node, int unsigned msg_class, sr_local_flit_t flit);
       int unsigned slot;
       int unsigned id;
@@ -626,17 +886,12 @@ package sr_tb_pkg;
                                    where_eject(node, msg_class), id, route_str(packets[id].route), route_str(header.route)));
         `SR_CHECK(flit.data[127:HeadPayloadLsb] == head_payload(id),
                          $sformatf("%s: packet %0d head payload changed", where_eject(node, msg_class), id));
-        if (packets[id].ordered) begin
-          int unsigned flow;
-          flow = flow_of(id);
-          `SR_CHECK(packets[id].seq == flow_next_eject[flow],
-                           $sformatf("%s: ordered packet %0d from %s is number %0d of its flow, expected %0d",
-                                     where_eject(node, msg_class), id, node_str(packets[id].src), packets[id].seq,
-                                     flow_next_eject[flow]));
-          flow_next_eject[flow]++;
-        end
+        if (packets[id].ordered) ordered_arrival(id, node, msg_class);
         eject_id[slot] = id;
         eject_index[slot] = 0;
+      end else if (flit.poison) begin
+        poisoned_tail(node, msg_class, flit);
+        return;
       end else begin
         id = flit.data[IdWidth-1:0];
         index = flit.data[IdWidth+:IndexWidth];
@@ -658,9 +913,7 @@ package sr_tb_pkg;
         packets[id].state = PacketDelivered;
         packets[id].delivered = cycle;
         eject_id[slot] = -1;
-        outstanding--;
-        in_network--;
-        inflight.delete(id);
+        retire(id);
         delivered_packets++;
         latency = cycle - packets[id].injected;
         latency_sum += latency;
@@ -668,15 +921,400 @@ package sr_tb_pkg;
       end
     endfunction
 
+    // EPOCHS AND FAULT MAP
+
+    function sr_ref_mesh snapshot();
+      sr_ref_mesh copy;
+      copy = new(num_dims, extent);
+      foreach (fault_map.faulty[i]) copy.faulty[i] = fault_map.faulty[i];
+      foreach (fault_map.link_is_down[i]) copy.link_is_down[i] = fault_map.link_is_down[i];
+      copy.compute_labels();
+      return copy;
+    endfunction
+
+    // The first word with a newer epoch starts it, under the fault map of that cycle
+    function void sideband_seen(int unsigned node, sr_sb_word_t word);
+      sr_epoch_t epoch;
+      epoch = word.epoch;
+      advertised[node] = epoch;
+      if (!epoch_newer(epoch, newest_epoch)) return;
+      generation++;
+      epoch_generation[epoch] = generation;
+      epoch_known[epoch] = 1;
+      epoch_map[epoch] = snapshot();
+      masked_valid[epoch] = 0;
+      epoch_start_cycle[epoch] = cycle;
+      newest_epoch = epoch;
+      $display("epoch %0d started at router %s, cycle %0d", epoch, node_str(node), cycle);
+    endfunction
+
+    // A fault change that a router sees before it has heard of the newest
+    // epoch is merged into that epoch, because the router starts it too
+    function void fault_changed(int unsigned trigger_nodes[$]);
+      foreach (trigger_nodes[i])
+        if (advertised[trigger_nodes[i]] != newest_epoch && cycle - epoch_start_cycle[newest_epoch] < 400) begin
+          epoch_map[newest_epoch] = snapshot();
+          masked_valid[newest_epoch] = 0;
+          $display("fault change at cycle %0d merged into epoch %0d", cycle, newest_epoch);
+          return;
+        end
+    endfunction
+
+    function void set_link_fault(int unsigned node, int unsigned port_index, bit down);
+      int unsigned far_node;
+      int unsigned nodes[$];
+      far_node = node_index(mesh.neighbor(coords[node], sr_port_t'(port_index + 1)));
+      if (fault_map.link_down(coords[node], sr_port_t'(port_index + 1)) == down) return;
+      fault_map.set_link_down(coords[node], sr_port_t'(port_index + 1), down);
+      foreach (masked_valid[e]) masked_valid[e] = 0;
+      nodes.push_back(node);
+      nodes.push_back(far_node);
+      fault_changed(nodes);
+    endfunction
+
+    function void set_node_removed(int unsigned node, bit removed);
+      int unsigned nodes[$];
+      fault_map.set_node_faulty(coords[node], removed);
+      nodes.push_back(node);
+      fault_changed(nodes);
+    endfunction
+
+    // Packets to or from a dead node are excluded from delivery
+    function void node_stopped(int unsigned node);
+      node_dead[node] = 1;
+      for (int unsigned id = 0; id < num_packets; id++)
+        if ((packets[id].src == node || packets[id].dst == node) &&
+            packets[id].state != PacketDelivered && packets[id].state != PacketPoisoned)
+          exclude(id);
+    endfunction
+
+    // A removed node finishes the packet it is injecting and takes no new
+    // head, and packets to it are excluded
+    function void node_removing(int unsigned node);
+      node_removed[node] = 1;
+      for (int unsigned id = 0; id < num_packets; id++)
+        if (packets[id].dst == node && packets[id].state != PacketDelivered &&
+            packets[id].state != PacketPoisoned)
+          exclude(id);
+        else if (packets[id].src == node && packets[id].state == PacketQueued)
+          exclude(id);
+    endfunction
+
+    function void exclude(int unsigned id);
+      packets[id].excluded = 1;
+      waive(id);
+    endfunction
+
+    function void waive(int unsigned id);
+      if (packets[id].waived) return;
+      if (packets[id].state == PacketDelivered || packets[id].state == PacketPoisoned ||
+          packets[id].state == PacketLost)
+        return;
+      packets[id].waived = 1;
+      waived_count++;
+    endfunction
+
+    // LINK TRACKING
+
+    function longint record_key(int unsigned id, int unsigned node, int unsigned port,
+                                sr_record_kind_e kind);
+      return (longint'(id) << 20) | (longint'(node) << 8) | (longint'(port) << 3) | longint'(kind);
+    endfunction
+
+    function int unsigned far_end(int unsigned node, int unsigned port_index);
+      return node_index(mesh.neighbor(coords[node], sr_port_t'(port_index + 1)));
+    endfunction
+
+    // A packet that occupied a failed link, sent from node on port_index
+    function void affect(int unsigned id, int unsigned direction);
+      int unsigned node;
+      int unsigned port;
+      int unsigned far_node;
+      node = direction / MaxNetPorts;
+      port = direction % MaxNetPorts + 1;
+      far_node = far_end(node, port - 1);
+      if (!packets[id].affected)
+        $display("packet %0d from %s to %s occupied the link %s port %0d when it failed", id,
+                 node_str(packets[id].src), node_str(packets[id].dst), node_str(node), port);
+      packets[id].affected = 1;
+      waive(id);
+      record_allowed[record_key(id, node, port, RecordCut)] = 1;
+      record_allowed[record_key(id, node, port, RecordUnconfirmed)] = 1;
+      record_allowed[record_key(id, far_node, reverse_port(sr_port_t'(port)), RecordTruncation)] = 1;
+    endfunction
+
+    function void link_sent(int unsigned node, int unsigned port_index, sr_flit_t flit);
+      int unsigned direction;
+      int          id;
+      int unsigned v;
+      direction = node * MaxNetPorts + port_index;
+      v = flit.vc;
+      sent_count[direction]++;
+      if (!fault_mode) return;
+
+      if (flit.head) begin
+        id = flit.data[HeadPayloadLsb+:IdWidth];
+        `SR_CHECK(sent_open[direction][v] < 0,
+                  $sformatf("%s: head of packet %0d on VC %0d while packet %0d is open there",
+                            where_port(node, sr_port_t'(port_index + 1)), id, v, sent_open[direction][v]));
+        if (!flit.tail) sent_open[direction][v] = id;
+        if (link_broken[direction]) affect(id, direction);
+        else wire_worms[direction * NumVcs + v].push_back(id);
+      end else begin
+        id = sent_open[direction][v];
+        `SR_CHECK(id >= 0 && (flit.poison || flit.data[IdWidth-1:0] == id),
+                  $sformatf("%s: flit of packet %0d on VC %0d, open packet %0d",
+                            where_port(node, sr_port_t'(port_index + 1)), flit.data[IdWidth-1:0], v, id));
+        if (flit.tail) sent_open[direction][v] = -1;
+        if (id >= 0 && link_broken[direction]) affect(id, direction);
+      end
+
+      if (flit.tail && id >= 0) begin
+        recent_tail_id[direction].push_back(id);
+        recent_tail_cycle[direction].push_back(cycle);
+        while (recent_tail_cycle[direction][0] + 3 * LinkWindow < cycle) begin
+          void'(recent_tail_id[direction].pop_front());
+          void'(recent_tail_cycle[direction].pop_front());
+        end
+      end
+    endfunction
+
+    // A flit on flit_i of node, port port_index
+    function void link_received(int unsigned node, int unsigned port_index, sr_flit_t flit);
+      int unsigned direction;
+      int unsigned key;
+      int          id;
+      received_count[node * MaxNetPorts + port_index]++;
+      if (!fault_mode) return;
+      direction = far_end(node, port_index) * MaxNetPorts + (port_index ^ 1);
+      if (link_broken[direction]) return;
+      key = direction * NumVcs + flit.vc;
+      id = (wire_worms[key].size() != 0) ? wire_worms[key][0] : -1;
+      if (flit.head)
+        `SR_CHECK(id == int'(flit.data[HeadPayloadLsb+:IdWidth]),
+                  $sformatf("%s: head of packet %0d on VC %0d, expected packet %0d",
+                            where_input(node, sr_port_t'(port_index + 1)), flit.data[HeadPayloadLsb+:IdWidth],
+                            flit.vc, id))
+      else
+        `SR_CHECK(id >= 0 && (flit.poison || flit.data[IdWidth-1:0] == id),
+                  $sformatf("%s: flit of packet %0d on VC %0d, expected packet %0d",
+                            where_input(node, sr_port_t'(port_index + 1)), flit.data[IdWidth-1:0], flit.vc, id));
+      if (flit.tail && id >= 0) void'(wire_worms[key].pop_front());
+    endfunction
+
+    // Both directions of the link from node on port_index, in the cycle the
+    // first end's link_up falls
+    function void link_failed(int unsigned node, int unsigned port_index);
+      int unsigned ends[2];
+      ends[0] = node * MaxNetPorts + port_index;
+      ends[1] = far_end(node, port_index) * MaxNetPorts + (port_index ^ 1);
+      fault_cycle = cycle;
+      foreach (ends[e]) begin
+        int unsigned direction;
+        int          worms[$];
+        int          tails[$];
+        direction = ends[e];
+        for (int v = 0; v < int'(NumVcs); v++) begin
+          worms = wire_worms[direction * NumVcs + v];
+          foreach (worms[i]) affect(worms[i], direction);
+          wire_worms[direction * NumVcs + v].delete();
+          if (sent_open[direction][v] >= 0) affect(sent_open[direction][v], direction);
+        end
+        tails = recent_tail_id[direction];
+        foreach (tails[i])
+          record_allowed[record_key(tails[i], direction / MaxNetPorts, direction % MaxNetPorts + 1,
+                                    RecordUnconfirmed)] = 1;
+        link_broken[direction] = 1;
+      end
+    endfunction
+
+    // Both ends up again, nothing sent before the drop can still arrive
+    function void link_restored(int unsigned node, int unsigned port_index);
+      int unsigned ends[2];
+      ends[0] = node * MaxNetPorts + port_index;
+      ends[1] = far_end(node, port_index) * MaxNetPorts + (port_index ^ 1);
+      foreach (ends[e]) begin
+        link_broken[ends[e]] = 0;
+        for (int v = 0; v < int'(NumVcs); v++) begin
+          sent_open[ends[e]][v] = -1;
+          wire_worms[ends[e] * NumVcs + v].delete();
+        end
+      end
+    endfunction
+
+    // FAULT RECORDS
+
+    function void record_seen(int unsigned node, logic [31:0] low, logic [31:0] high);
+      sr_record_kind_e kind;
+      sr_port_t        port;
+      sr_epoch_t       epoch;
+      logic [15:0]     tag;
+      sr_coords_t      src;
+      sr_coords_t      dst;
+      int              found;
+      int              candidates[$];
+      string           text;
+
+      kind = sr_record_kind_e'(high[28:26]);
+      port = high[25:22];
+      epoch = high[19:16];
+      tag = high[15:0];
+      src = sr_coords_t'(low[31:16]);
+      dst = sr_coords_t'(low[15:0]);
+      text = $sformatf("router %s record kind %0d port %0d vc %0d epoch %0d src %s dst %s tag %h", node_str(node),
+                       high[28:26], port, high[21:20], epoch, coords_str(src, num_dims),
+                       coords_str(dst, num_dims), tag);
+      `SR_CHECK(high[31] && high[28:26] <= 4 && int'(port) <= int'(num_net_ports),
+                $sformatf("%s: record not valid or out of range", text));
+      `SR_CHECK(epoch_known[epoch], $sformatf("%s: epoch never started", text));
+      records_seen[node][port]++;
+      if (kind != RecordEpochChange) packet_records[node][port]++;
+      record_kinds[kind]++;
+      $display("RECORD cycle %0d %s", cycle, text);
+
+      if (kind == RecordEpochChange) begin
+        `SR_CHECK(port == 0 && high[21:20] == 0 && tag == 0 && low == 0,
+                  $sformatf("%s: epoch-change record with packet fields", text));
+        return;
+      end
+
+      found = -1;
+      if (mesh.inside_mesh(src) && mesh.inside_mesh(dst))
+        candidates = tag_lookup[tag_key(node_index(src), node_index(dst), tag)];
+      foreach (candidates[i]) begin
+        int unsigned id;
+        id = candidates[i];
+        if (kind == RecordRouteFail ? routing_failure_allowed(id, node, port) :
+                                      record_allowed.exists(record_key(id, node, port, kind))) begin
+          found = id;
+          break;
+        end
+      end
+      // A record with no packet is kept for the end of the test, so the
+      // run still measures the epoch change and accounts for every packet
+      sr_tb_log::checks++;
+      if (found < 0) begin
+        string hint;
+        hint = "";
+        foreach (candidates[i])
+          for (int p = 0; p <= int'(num_net_ports); p++)
+            for (int k = 1; k <= 3; k++)
+              if (record_allowed.exists(record_key(candidates[i], node, p, sr_record_kind_e'(k))))
+                hint = {hint, $sformatf(" packet %0d allows kind %0d on port %0d here;", candidates[i], k, p)};
+        if (candidates.size() == 0) hint = " no packet has these src, dst and tag";
+        $display("RECORD ERROR cycle %0d %s: no packet that this record is allowed for (%s)", cycle, text, hint);
+        if (record_errors++ == 0) first_record_error = $sformatf("cycle %0d %s: no packet that this record is allowed for (%s)", cycle, text, hint);
+        return;
+      end
+
+      case (kind)
+        RecordRouteFail: begin
+          packets[found].sunk = 1;
+          waive(found);
+          routing_failures_listed++;
+          $display("ROUTING FAILURE packet %0d from %s to %s sunk at router %s input %0d, destination %s",
+                   found, node_str(packets[found].src), node_str(packets[found].dst), node_str(node), port,
+                   node_dead[packets[found].dst] ? "faulty" : "healthy");
+        end
+        RecordCut, RecordTruncation: begin
+          packets[found].reported = 1;
+          packets[found].cut = 1;
+        end
+        default: packets[found].reported = 1;
+      endcase
+    endfunction
+
+    // The route the head carried into node names the sink, or a re-route
+    // there under a live epoch does, or the destination is dead
+    function bit routing_failure_allowed(int unsigned id, int unsigned node, sr_port_t port);
+      if (packets[id].at_node != node || packets[id].arrive != port) return 0;
+      if (packets[id].state != PacketInNetwork && packets[id].state != PacketInjecting) return 0;
+      if (node_dead[packets[id].dst] || node_removed[packets[id].dst]) return 1;
+      if (packets[id].route.sink) return 1;
+      for (int e = 0; e < 16; e++)
+        if (epoch_live(sr_epoch_t'(e)) &&
+            (reroute(epoch_map[e], id, node).sink || reroute(masked(sr_epoch_t'(e)), id, node).sink))
+          return 1;
+      return 0;
+    endfunction
+
+    // Outcome of every packet once the mesh is quiet and every queue read
+    function void fault_accounting(output int unsigned lost, output int unsigned poisoned);
+      int unsigned whole_unconfirmed;
+      int unsigned excluded_count;
+      int unsigned sunk_count;
+      int unsigned affected_count;
+      lost = 0;
+      poisoned = 0;
+      whole_unconfirmed = 0;
+      excluded_count = 0;
+      sunk_count = 0;
+      affected_count = 0;
+      for (int unsigned id = 0; id < num_packets; id++) begin
+        string text;
+        text = $sformatf("packet %0d from %s to %s class %0d, %0d flits, state %s", id, node_str(packets[id].src),
+                         node_str(packets[id].dst), packets[id].msg_class, packets[id].flits,
+                         packets[id].state.name());
+        if (packets[id].affected) affected_count++;
+        case (packets[id].state)
+          PacketDelivered: begin
+            account(!packets[id].cut, $sformatf("%s: arrived whole but has a cut or truncation record", text));
+            if (packets[id].reported) whole_unconfirmed++;
+          end
+          PacketPoisoned: begin
+            account(packets[id].reported || packets[id].excluded,
+                    $sformatf("%s: arrived poisoned and no record reports it", text));
+            poisoned++;
+          end
+          PacketLost: ;
+          default: begin
+            if (packets[id].excluded) begin
+              excluded_count++;
+            end else if (packets[id].sunk) begin
+              sunk_count++;
+            end else begin
+              account(packets[id].affected,
+                      $sformatf("%s: not delivered and never occupied a failed link, head at %s", text,
+                                node_str(packets[id].at_node)));
+              account(!packets[id].affected || packets[id].reported,
+                      $sformatf("%s: lost and no record reports it", text));
+              $display("lost %s, reported", text);
+              lost++;
+            end
+            packets[id].state = PacketLost;
+            outstanding--;
+            if (packets[id].waived) waived_count--;
+          end
+        endcase
+      end
+      $display("packets: %0d occupied a failed link, %0d lost and reported, %0d arrived poisoned, %0d arrived whole with an unconfirmed record",
+               affected_count, lost, poisoned, whole_unconfirmed);
+      $display("packets to or from a dead node not delivered: %0d, sunk by routing failure: %0d, heads re-routed: %0d, ordered packets restored by the NI: %0d",
+               excluded_count, sunk_count, reroutes_seen, ordered_restored);
+      $display("records read: %0d routing failure, %0d cut, %0d unconfirmed, %0d truncation, %0d epoch change",
+               record_kinds[0], record_kinds[1], record_kinds[2], record_kinds[3], record_kinds[4]);
+      `SR_CHECK(record_errors == 0, $sformatf("%0d records with no packet they are allowed for, first: %s",
+                                              record_errors, first_record_error));
+      `SR_CHECK(account_errors == 0, $sformatf("%0d packets with a wrong outcome, first: %s", account_errors,
+                                               first_account_error));
+    endfunction
+
+    function void account(bit ok, string text);
+      sr_tb_log::checks++;
+      if (ok) return;
+      $display("OUTCOME ERROR %s", text);
+      if (account_errors++ == 0) first_account_error = text;
+    endfunction
+
     // WATCHDOGS
 
     function void watchdog();
-      if (outstanding != 0 && cycle - last_progress > stall_limit)
+      if (outstanding > waived_count && cycle - last_progress > stall_limit)
         sr_tb_log::fail($sformatf("no flit injected or ejected for %0d cycles with %0d packets outstanding",
-                                  stall_limit, outstanding));
+                                  stall_limit, outstanding - waived_count));
       if (cycle % 512 == 0)
         foreach (inflight[id])
-          if (cycle - inflight[id] > e2e_timeout)
+          if (!packets[id].waived && cycle - inflight[id] > e2e_timeout)
             sr_tb_log::fail($sformatf("packet %0d from %s to %s not delivered %0d cycles after injection (head at %s)",
                                       id, node_str(packets[id].src), node_str(packets[id].dst),
                                       cycle - inflight[id], node_str(packets[id].at_node)));
@@ -688,13 +1326,24 @@ package sr_tb_pkg;
     // queued packets are retired and must never be seen again.
     function void reset_all();
       for (int unsigned id = 0; id < num_packets; id++)
-        if (packets[id].state != PacketDelivered && packets[id].state != PacketLost) begin
+        if (packets[id].state != PacketDelivered && packets[id].state != PacketLost &&
+            packets[id].state != PacketPoisoned) begin
           packets[id].state = PacketLost;
           outstanding--;
         end
       in_network = 0;
+      waived_count = 0;
       foreach (flow_next_eject[flow]) flow_next_eject[flow] = flow_next_inject[flow];
       clear_state();
+
+      // Routers start again from epoch 0 on the fault-free mesh
+      foreach (epoch_known[e]) epoch_known[e] = 0;
+      epoch_known[0] = 1;
+      epoch_map[0] = mesh;
+      epoch_generation[0] = ++generation;
+      epoch_start_cycle[0] = -1000;
+      newest_epoch = '0;
+      foreach (advertised[n]) advertised[n] = '0;
     endfunction
 
     // END OF TEST
@@ -703,7 +1352,8 @@ package sr_tb_pkg;
       int unsigned missing;
       missing = 0;
       for (int unsigned id = 0; id < num_packets; id++)
-        if (packets[id].state != PacketDelivered && packets[id].state != PacketLost) begin
+        if (packets[id].state != PacketDelivered && packets[id].state != PacketLost &&
+            packets[id].state != PacketPoisoned) begin
           if (missing < 10)
             $display("missing packet %0d from %s to %s class %0d state %s head at %s", id,
                      node_str(packets[id].src), node_str(packets[id].dst), packets[id].msg_class,

@@ -29,6 +29,9 @@ module tb_mesh;
 
   sr_tb_env env;
 
+  // Loop bound kept in a variable so the per-router loops are not unrolled
+  int node_count;
+
   // MESH SIGNALS
 
   sr_flit_t       [NumNetPorts-1:0] flit_in      [NumNodes];
@@ -48,16 +51,79 @@ module tb_mesh;
   logic                             irq          [NumNodes];
   sr_apb_rsp_t                      apb_rsp      [NumNodes];
 
+  sr_apb_req_t                      apb_req      [NumNodes];
+
   // Per end of every link: enabled and the cycle link_up rises
   bit     link_enable[NumNodes][NumNetPorts];
   longint link_rise  [NumNodes][NumNetPorts];
+  bit     link_both  [NumNodes][NumNetPorts];   // both ends up, kept on the plus end
 
-  // Cut armed on one end: drop the link when the given flit is sent there
+  // Scheduled link_up changes of single ends
+  typedef struct {
+    longint      at;
+    int unsigned node;
+    int unsigned port;
+    bit          up;
+  } link_event_t;
+  link_event_t link_events[$];
+
+  // Cut armed on one end: drop the link at the given flit. Mode 0 drops the
+  // sender's end in the cycle the flit is on its pins, so it is never sent.
+  // Mode k drops it k cycles after the flit was sent.
   bit          cut_armed [NumNodes][NumNetPorts];
   int unsigned cut_packet[NumNodes][NumNetPorts];
   int unsigned cut_index [NumNodes][NumNetPorts];
-  int unsigned cut_skew  [NumNodes][NumNetPorts];
+  int unsigned cut_mode  [NumNodes][NumNetPorts];
+  int          cut_skew  [NumNodes][NumNetPorts];  // far end falls this much later, earlier when negative
   longint      cut_cycle [NumNodes][NumNetPorts];
+  longint      last_cut_cycle = -1;
+
+  // MANAGEMENT AGENT STATE
+
+  typedef enum int {
+    OpWrite,
+    OpRead,
+    OpReadEpoch,
+    OpReadCount,
+    OpReadHigh,
+    OpReadLow,
+    OpReadIrq
+  } apb_op_e;
+
+  typedef struct {
+    apb_op_e     kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+  } apb_op_t;
+
+  apb_op_t     apb_ops      [NumNodes][$];
+  int unsigned apb_phase    [NumNodes];        // 0 idle, 1 setup, 2 access
+  logic [31:0] apb_rdata    [NumNodes];
+  bit          apb_error    [NumNodes];
+  bit          apb_ready    [NumNodes];
+  logic [31:0] apb_value    [NumNodes];        // data of the last plain read
+  bit          apb_value_error[NumNodes];
+  logic [31:0] record_high  [NumNodes];
+  int unsigned record_expect[NumNodes];
+  int unsigned record_read  [NumNodes];
+  logic [3:0]  irq_enabled  [NumNodes];
+  bit          irq_before   [NumNodes];
+  longint      irq_rise     [NumNodes];
+  bit          irq_pending  [NumNodes];        // status read queued
+  longint      epoch_irq    [NumNodes];        // cycle the EPOCH status bit was seen set, -1 when none
+  sr_epoch_t   run_epoch    [NumNodes];
+  longint      run_cycle    [NumNodes];
+  int unsigned epoch_irqs   [NumNodes];
+  bit          draining_seen = 0;
+  bit          epoch_watch = 0;              // read EPOCH of every router as often as possible
+  int unsigned reads_done   [NumNodes];
+  bit          removed_irq  [NumNodes];
+  bit          epoch_record [NumNodes][16];
+  bit          mgmt_poll = 0;
+  int unsigned poll_next = 0;
+  longint      hot_until    [NumNodes];
+  longint      last_poll    [NumNodes];
+  bit          change_before[NumNodes];
 
   // Link flit counter for rate measurement
   int     count_node = -1;
@@ -124,7 +190,7 @@ module tb_mesh;
           .eject_ready_i (eject_ready[n]),
           .eject_flit_o  (eject_flit[n]),
           .epoch_change_o(epoch_change[n]),
-          .apb_req_i     ('0),
+          .apb_req_i     (apb_req[n]),
           .apb_rsp_o     (apb_rsp[n]),
           .irq_o         (irq[n])
       );
@@ -148,7 +214,7 @@ module tb_mesh;
           .eject_ready_i (eject_ready[n]),
           .eject_flit_o  (eject_flit[n]),
           .epoch_change_o(epoch_change[n]),
-          .apb_req_i     ('0),
+          .apb_req_i     (apb_req[n]),
           .apb_rsp_o     (apb_rsp[n]),
           .irq_o         (irq[n])
       );
@@ -208,6 +274,7 @@ module tb_mesh;
     if (reset_request && rst_n) begin
       rst_n = 1'b0;
       if (env != null) env.reset_all();
+      agent_reset();
     end else if (!reset_request && !rst_n) begin
       rst_n = 1'b1;
       reset_release = cycle;
@@ -215,31 +282,50 @@ module tb_mesh;
     end
 
     // Link state for this cycle
-    for (int n = 0; n < int'(NumNodes); n++)
+    if (env != null) cut_unsent();
+    apply_link_events();
+    for (int n = 0; n < node_count; n++)
       for (int p = 0; p < int'(NumNetPorts); p++)
         link_up[n][p] = link_enable[n][p] && cycle >= link_rise[n][p];
+    if (env != null) link_changes();
 
     if (!rst_n || env == null) begin
-      for (int n = 0; n < int'(NumNodes); n++) begin
+      for (int n = 0; n < node_count; n++) begin
         inject_valid[n] = '0;
         inject_flit[n] = '0;
         eject_ready[n] = '0;
+        apb_req[n] = '0;
       end
       if (reset_held && !rst_n && env != null) reset_quiet_check();
     end else begin
       env.cycle = cycle;
       env.generate_traffic();
-      for (int n = 0; n < int'(NumNodes); n++) begin
+      for (int n = 0; n < node_count; n++) begin
         for (int p = 0; p < int'(NumNetPorts); p++) begin
           if (flit_out[n][p].valid && link_up[n][p]) begin
             if (flit_out[n][p].head) env.head_out(n, sr_port_t'(p + 1), flit_out[n][p]);
+            env.link_sent(n, p, flit_out[n][p]);
             if (env.stream_enable) stream_flit(n, p, flit_out[n][p]);
             if (cut_armed[n][p]) cut_check(n, p, flit_out[n][p]);
             if (n == count_node && p == count_port) count_flit(flit_out[n][p]);
           end
-          if (env.latency_enable && flit_in[n][p].valid && flit_in[n][p].head)
-            env.head_in(n, sr_port_t'(p + 1), flit_in[n][p]);
+          // flit_in was settled before link_up changed at this edge, so a
+          // flit counts only where this cycle's link_up is high
+          if (flit_in[n][p].valid && link_up[n][p]) begin
+            env.link_received(n, p, flit_in[n][p]);
+            if (env.latency_enable && flit_in[n][p].head)
+              env.head_in(n, sr_port_t'(p + 1), flit_in[n][p]);
+          end
         end
+        for (int p = 0; p < int'(NumNetPorts); p++)
+          if (sideband_out[n][p].valid) begin
+            env.sideband_seen(n, sideband_out[n][p].word);
+            break;
+          end
+
+        if (epoch_change[n] && !change_before[n]) env.fence_count[n]++;
+        change_before[n] = epoch_change[n];
+        env.epoch_change_now[n] = epoch_change[n];
 
         for (int c = 0; c < 2; c++) begin
           bit             ready;
@@ -253,14 +339,219 @@ module tb_mesh;
           inject_flit[n][c] = flit;
           if (inject_ready[n][c] && first_ready < 0) first_ready = cycle;
         end
-        `SR_CHECK(!irq[n], $sformatf("router %s: irq_o high", env.node_str(n)));
+        irq_monitor(n);
       end
+      agent_poll();
+      for (int n = 0; n < node_count; n++) apb_step(n);
       env.watchdog();
     end
   end
 
+  // APB access phase, sampled at the rising edge that completes it
+  always @(posedge clk)
+    for (int n = 0; n < node_count; n++)
+      if (apb_req[n].psel && apb_req[n].penable) begin
+        apb_rdata[n] = apb_rsp[n].prdata;
+        apb_error[n] = apb_rsp[n].pslverr;
+        apb_ready[n] = apb_rsp[n].pready;
+      end
+
+  // LINK EVENTS
+
+  function automatic void schedule_link(int unsigned n, int unsigned p, longint at, bit up);
+    link_event_t event_entry;
+    event_entry.at = at;
+    event_entry.node = n;
+    event_entry.port = p;
+    event_entry.up = up;
+    link_events.push_back(event_entry);
+  endfunction
+
+  function automatic void apply_link_events();
+    for (int i = link_events.size() - 1; i >= 0; i--)
+      if (link_events[i].at <= cycle) begin
+        link_enable[link_events[i].node][link_events[i].port] = link_events[i].up;
+        if (link_events[i].up) link_rise[link_events[i].node][link_events[i].port] = cycle;
+        link_events.delete(i);
+      end
+  endfunction
+
+  // A link fails when its first end falls and is restored when both are up
+  function automatic void link_changes();
+    for (int n = 0; n < node_count; n++)
+      for (int d = 0; d < int'(NumDims); d++) begin
+        int unsigned far;
+        bit          both;
+        if (!port_exists(n, 2 * d)) continue;
+        far = neighbor_of(n, 2 * d);
+        both = link_up[n][2*d] && link_up[far][2*d+1];
+        if (link_both[n][2*d] && !both) begin
+          env.cycle = cycle;
+          env.link_failed(n, 2 * d);
+          env.set_link_fault(n, 2 * d, 1'b1);
+          hot_until[n] = cycle + 4000;
+          hot_until[far] = cycle + 4000;
+        end else if (!link_both[n][2*d] && both) begin
+          env.cycle = cycle;
+          env.link_restored(n, 2 * d);
+          env.set_link_fault(n, 2 * d, 1'b0);
+        end
+        link_both[n][2*d] = both;
+      end
+  endfunction
+
+  // MANAGEMENT AGENT
+
+  function automatic void agent_reset();
+    for (int n = 0; n < node_count; n++) begin
+      apb_ops[n].delete();
+      apb_phase[n] = 0;
+      apb_req[n] = '0;
+      irq_enabled[n] = '0;
+      irq_before[n] = 0;
+      irq_pending[n] = 0;
+      epoch_irq[n] = -1;
+      run_epoch[n] = '0;
+      run_cycle[n] = -1;
+      removed_irq[n] = 0;
+      epoch_irqs[n] = 0;
+      hot_until[n] = 0;
+      last_poll[n] = 0;
+      change_before[n] = 0;
+      for (int e = 0; e < 16; e++) epoch_record[n][e] = 0;
+    end
+  endfunction
+
+  function automatic void apb_push(int unsigned n, apb_op_e kind, logic [11:0] addr, logic [31:0] data);
+    apb_op_t op;
+    op.kind = kind;
+    op.addr = addr;
+    op.data = data;
+    apb_ops[n].push_back(op);
+  endfunction
+
+  // Setup and access phase, two cycles per transfer with no wait states
+  function automatic void apb_step(int unsigned n);
+    if (apb_phase[n] == 2) begin
+      apb_op_t op;
+      op = apb_ops[n].pop_front();
+      `SR_CHECK(apb_ready[n], $sformatf("router %s: pready low in the access phase to %h", env.node_str(n), op.addr));
+      apb_phase[n] = 0;
+      apb_done(n, op, apb_rdata[n], apb_error[n]);
+    end else if (apb_phase[n] == 1) begin
+      apb_req[n].penable = 1'b1;
+      apb_phase[n] = 2;
+      return;
+    end
+    if (apb_ops[n].size() == 0) begin
+      apb_req[n] = '0;
+      return;
+    end
+    apb_req[n].psel = 1'b1;
+    apb_req[n].penable = 1'b0;
+    apb_req[n].paddr = apb_ops[n][0].addr;
+    apb_req[n].pwrite = apb_ops[n][0].kind == OpWrite;
+    apb_req[n].pwdata = apb_ops[n][0].data;
+    apb_req[n].pstrb = 4'hf;
+    apb_phase[n] = 1;
+  endfunction
+
+  function automatic void apb_done(int unsigned n, apb_op_t op, logic [31:0] data, bit error);
+    if (op.kind != OpRead && op.kind != OpWrite)
+      `SR_CHECK(!error, $sformatf("router %s: pslverr on a read of %h", env.node_str(n), op.addr));
+    case (op.kind)
+      OpRead: begin
+        apb_value[n] = data;
+        apb_value_error[n] = error;
+        reads_done[n]++;
+      end
+      OpReadEpoch: epoch_read(n, data);
+      OpReadCount: begin
+        record_expect[n] = data;
+        record_read[n] = 0;
+        if (data != 0) apb_push(n, OpReadHigh, RegRecordHigh, '0);
+      end
+      OpReadHigh: begin
+        if (data[31]) begin
+          record_high[n] = data;
+          apb_push(n, OpReadLow, RegRecordLow, '0);
+          apb_push(n, OpWrite, RegRecordPop, '0);
+          apb_push(n, OpReadHigh, RegRecordHigh, '0);
+        end else begin
+          `SR_CHECK(record_read[n] >= record_expect[n],
+                    $sformatf("router %s: RECORD_COUNT was %0d but only %0d records were valid",
+                              env.node_str(n), record_expect[n], record_read[n]));
+        end
+      end
+      OpReadLow: begin
+        record_read[n]++;
+        if (record_high[n][28:26] == RecordEpochChange) epoch_record[n][record_high[n][19:16]] = 1;
+        env.record_seen(n, data, record_high[n]);
+      end
+      OpReadIrq: begin
+        irq_pending[n] = 0;
+        `SR_CHECK((data[3:0] & irq_enabled[n]) != 0,
+                  $sformatf("router %s: irq_o rose with IRQ_STATUS %h and IRQ_ENABLE %h", env.node_str(n),
+                            data, irq_enabled[n]));
+        if (data[IrqEpoch]) epoch_irqs[n]++;
+        if (data[IrqEpoch] && epoch_irq[n] < 0) epoch_irq[n] = irq_rise[n] - 2;
+        if (data[IrqRemoved]) removed_irq[n] = 1;
+        apb_push(n, OpWrite, RegIrqStatus, data);
+        apb_push(n, OpReadEpoch, RegEpoch, '0);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A router runs its active epoch while idle. The cycle comes from the
+  // EPOCH interrupt, which reaches irq_o two cycles after the epoch became active.
+  function automatic void epoch_read(int unsigned n, logic [31:0] data);
+    sr_epoch_t active;
+    active = data[3:0];
+    `SR_CHECK(env.epoch_known[active] && data[13:12] != 2'd3,
+              $sformatf("router %s: EPOCH %h names an epoch never started or a bad phase", env.node_str(n), data));
+    if (data[13:12] == 2'd2) draining_seen = 1;
+    if (data[13:12] != 2'd0 || active == run_epoch[n]) return;
+    run_epoch[n] = active;
+    run_cycle[n] = (epoch_irq[n] >= 0) ? epoch_irq[n] : cycle;
+    epoch_irq[n] = -1;
+  endfunction
+
+  function automatic void irq_monitor(int unsigned n);
+    if (irq_enabled[n] == '0)
+      `SR_CHECK(!irq[n], $sformatf("router %s: irq_o high with no interrupt enabled", env.node_str(n)));
+    if (irq[n] && !irq_before[n]) begin
+      irq_rise[n] = cycle;
+      if (!irq_pending[n]) begin
+        irq_pending[n] = 1;
+        apb_push(n, OpReadIrq, RegIrqStatus, '0);
+      end
+    end
+    irq_before[n] = irq[n];
+  endfunction
+
+  // Records are read one router per cycle in turn, and every eight cycles
+  // from the routers next to a recent fault, so a burst does not overflow
+  function automatic void agent_poll();
+    if (!mgmt_poll) return;
+    if (epoch_watch)
+      for (int n = 0; n < node_count; n++)
+        if (apb_ops[n].size() == 0) apb_push(n, OpReadEpoch, RegEpoch, '0);
+    for (int n = 0; n < node_count; n++)
+      if (cycle < hot_until[n] && cycle - last_poll[n] >= 8 && apb_ops[n].size() == 0) begin
+        apb_push(n, OpReadCount, RegRecordCount, '0);
+        last_poll[n] = cycle;
+      end
+    if (apb_ops[poll_next].size() == 0) begin
+      apb_push(poll_next, OpReadEpoch, RegEpoch, '0);
+      apb_push(poll_next, OpReadCount, RegRecordCount, '0);
+      last_poll[poll_next] = cycle;
+    end
+    poll_next = (poll_next + 1) % NumNodes;
+  endfunction
+
   function automatic void reset_quiet_check();
-    for (int n = 0; n < int'(NumNodes); n++) begin
+    for (int n = 0; n < node_count; n++) begin
       for (int p = 0; p < int'(NumNetPorts); p++)
         `SR_CHECK(!flit_out[n][p].valid && !credit_out[n][p].valid && !sideband_out[n][p].valid,
                   $sformatf("router %s port %0d: valid output during reset", env.node_str(n), p + 1));
@@ -305,22 +596,41 @@ module tb_mesh;
     end
   endfunction
 
-  // The far end sees the drop cut_skew cycles later
-  function automatic void cut_check(int n, int p, sr_flit_t flit);
-    int unsigned id;
-    int unsigned index;
+  // Drop both ends of the link, the far end cut_skew cycles after the sender
+  function automatic void cut_now(int n, int p, longint at, int unsigned id, int unsigned index);
     int unsigned far;
-    int unsigned far_port;
-    flit_id(flit, id, index);
-    if (id != cut_packet[n][p] || index != cut_index[n][p]) return;
-    cut_armed[n][p] = 0;
-    cut_cycle[n][p] = cycle;
+    longint      far_at;
     far = neighbor_of(n, p);
-    far_port = p ^ 1;
-    link_enable[n][p] = 0;
-    link_rise[far][far_port] = cycle + cut_skew[n][p];
-    $display("link cut at router %s port %0d on flit %0d of packet %0d, cycle %0d",
-             env.node_str(n), p + 1, index, id, cycle);
+    far_at = at + cut_skew[n][p];
+    cut_armed[n][p] = 0;
+    cut_cycle[n][p] = at;
+    last_cut_cycle = (far_at < at) ? far_at : at;
+    schedule_link(n, p, at, 1'b0);
+    schedule_link(far, p ^ 1, far_at, 1'b0);
+    $display("link cut at router %s port %0d on flit %0d of packet %0d, mode %0d, sender end at cycle %0d, far end at %0d",
+             env.node_str(n), p + 1, index, id, cut_mode[n][p], at, far_at);
+  endfunction
+
+  function automatic bit flit_is(sr_flit_t flit, int unsigned id, int unsigned index);
+    int unsigned flit_packet;
+    int unsigned flit_index;
+    if (!flit.valid) return 0;
+    flit_id(flit, flit_packet, flit_index);
+    return flit_packet == id && flit_index == index && !(flit.poison && !flit.head);
+  endfunction
+
+  // Mode 0, the flit is on the pins and the link drops in the same cycle
+  function automatic void cut_unsent();
+    for (int n = 0; n < node_count; n++)
+      for (int p = 0; p < int'(NumNetPorts); p++)
+        if (cut_armed[n][p] && cut_mode[n][p] == 0 && link_up[n][p] &&
+            flit_is(flit_out[n][p], cut_packet[n][p], cut_index[n][p]))
+          cut_now(n, p, cycle, cut_packet[n][p], cut_index[n][p]);
+  endfunction
+
+  function automatic void cut_check(int n, int p, sr_flit_t flit);
+    if (cut_mode[n][p] == 0 || !flit_is(flit, cut_packet[n][p], cut_index[n][p])) return;
+    cut_now(n, p, cycle + cut_mode[n][p], cut_packet[n][p], cut_index[n][p]);
   endfunction
 
   // SCENARIO HELPERS
@@ -331,7 +641,7 @@ module tb_mesh;
 
   // Every link end rises at its own cycle within the skew
   task automatic links_up(int unsigned skew);
-    for (int n = 0; n < int'(NumNodes); n++)
+    for (int n = 0; n < node_count; n++)
       for (int p = 0; p < int'(NumNetPorts); p++) begin
         link_enable[n][p] = port_exists(n, p);
         link_rise[n][p] = cycle + 2 + $urandom_range(skew);
@@ -339,15 +649,16 @@ module tb_mesh;
   endtask
 
   task automatic links_down();
-    for (int n = 0; n < int'(NumNodes); n++)
+    for (int n = 0; n < node_count; n++)
       for (int p = 0; p < int'(NumNetPorts); p++) link_enable[n][p] = 0;
   endtask
 
   // Arm a cut of the link on port (p + 1) of router n at one flit
-  task automatic arm_cut(int n, int p, int unsigned id, int unsigned index, int unsigned skew);
+  task automatic arm_cut(int n, int p, int unsigned id, int unsigned index, int unsigned mode, int skew);
     cut_armed[n][p] = 1;
     cut_packet[n][p] = id;
     cut_index[n][p] = index;
+    cut_mode[n][p] = mode;
     cut_skew[n][p] = skew;
   endtask
 
@@ -396,7 +707,8 @@ module tb_mesh;
 
   task automatic finish_checks();
     env.drain_check();
-    env.dependency_check(0);
+    for (int e = 0; e < 16; e++)
+      if (env.epoch_known[e]) env.dependency_check(e);
   endtask
 
   // TESTS
@@ -501,7 +813,7 @@ module tb_mesh;
     count_port = 0;
     count_start = -1;
     rounds = 100;
-    window = 28 * rounds;
+    window = 27 * rounds;
 
     while (count_start < 0 || cycle < count_end) begin
       if (env.source_queue[src * 2].size() < 2) void'(env.add_packet(src, dst, 0, MaxFlits, 0));
@@ -513,13 +825,14 @@ module tb_mesh;
     end
     drain(5000);
 
-    // One idle cycle per packet and 26 credits per 28-cycle loop, the lower rate binds
+    // One idle cycle per packet and 18 credits per 27-cycle stream loop for
+    // a VC alone on its link, the lower rate binds
     packet_limit = real'(MaxFlits) / real'(MaxFlits + 1);
-    credit_limit = 26.0 / 28.0;
+    credit_limit = 18.0 / 27.0;
     expected = (packet_limit < credit_limit) ? packet_limit : credit_limit;
     rate = real'(count_flits) / real'(window);
     sr_tb_log::measure("single_vc_rate", rate, "flits/cycle", $sformatf("%0.4f", expected));
-    $display("single VC: %0d flits in %0d cycles, stated limits %0d of %0d per packet and 26 of 28 per credit loop",
+    $display("single VC: %0d flits in %0d cycles, stated limits %0d of %0d per packet and 18 of 27 per credit loop",
              count_flits, window, MaxFlits, MaxFlits + 1);
     $display("idle cycles on the link: %0d before a head, %0d inside a packet", count_head_gaps,
              count_body_gaps);
@@ -530,11 +843,11 @@ module tb_mesh;
     `SR_CHECK(count_heads > 0, "no back-to-back head seen in the window");
     `SR_CHECK(count_gap_min == 1,
               $sformatf("fewest idle cycles before a back-to-back head %0d, expected 1", count_gap_min));
-    `SR_CHECK(real'(count_flits) >= expected * real'(window) - 26.0,
+    `SR_CHECK(real'(count_flits) >= expected * real'(window) - 18.0,
               $sformatf("single VC rate %0d flits in %0d cycles, below the stated %0.4f", count_flits,
                         window, expected));
-    `SR_CHECK(count_flits <= 26 * rounds + 26,
-              $sformatf("single VC rate %0d flits in %0d cycles, above what 26 credits allow",
+    `SR_CHECK(count_flits <= 18 * rounds + 18,
+              $sformatf("single VC rate %0d flits in %0d cycles, above what 18 credits allow",
                         count_flits, window));
     finish_checks();
   endtask
@@ -608,7 +921,7 @@ module tb_mesh;
     hold_end = cycle + 4000;
 
     // Requests first, so they back up toward the held nodes
-    for (int n = 0; n < int'(NumNodes); n++)
+    for (int n = 0; n < node_count; n++)
       foreach (held[h])
         if (n != held[h])
           for (int i = 0; i < 3; i++) void'(env.add_packet(n, held[h], 0, 9, 0));
@@ -658,7 +971,7 @@ module tb_mesh;
     start_mesh(8, 300);
     env.eject_ready_pct = 70;
     for (int round = 0; round < 4; round++)
-      for (int n = 0; n < int'(NumNodes); n++)
+      for (int n = 0; n < node_count; n++)
         if (n != target) void'(env.add_packet(n, target, 0, $urandom_range(17, 1), $urandom_range(1)));
     drain(40000);
     $display("packets delivered to %s: %0d", env.node_str(target), env.delivered_packets);
@@ -768,6 +1081,604 @@ module tb_mesh;
     finish_checks();
   endtask
 
+  // FAULT TEST HELPERS
+
+  function automatic int unsigned node_at(int unsigned x, int unsigned y, int unsigned z, int unsigned w);
+    return x + Radix * (y + Radix * (z + (NumDims == 4 ? Radix * w : 0)));
+  endfunction
+
+  // Mesh up, management agent on, EPOCH and REMOVED interrupts enabled
+  task automatic fault_start();
+    longint last_run;
+    start_mesh(16, 300);
+    env.fault_mode = 1;
+    env.e2e_timeout = 40000;
+    for (int n = 0; n < node_count; n++) begin
+      irq_enabled[n] = 4'b1001;
+      apb_push(n, OpWrite, RegIrqEnable, 32'h9);
+    end
+    mgmt_poll = 1;
+    wait_epoch(5000, last_run);
+    $display("mesh running epoch %0d at cycle %0d", env.newest_epoch, cycle);
+  endtask
+
+  task automatic set_traffic(real load, int unsigned flits_min, int unsigned flits_max, int unsigned ordered_pct);
+    env.gen_load = load;
+    env.gen_flits_min = flits_min;
+    env.gen_flits_max = flits_max;
+    env.gen_ordered_pct = ordered_pct;
+    env.gen_queue_cap = 4;
+    env.gen_enable = 1;
+  endtask
+
+  function automatic bit all_running(sr_epoch_t epoch);
+    for (int n = 0; n < node_count; n++)
+      if (!env.node_dead[n] && run_epoch[n] != epoch) return 0;
+    return 1;
+  endfunction
+
+  // Every live router runs the newest epoch and no newer one starts for
+  // 200 cycles. Returns the cycle of the last router's run.
+  task automatic wait_epoch(longint budget, output longint last_run);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      if (all_running(env.newest_epoch)) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 200) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget) begin
+        int unsigned shown;
+        shown = 0;
+        for (int n = 0; n < node_count; n++)
+          if (!env.node_dead[n] && run_epoch[n] != env.newest_epoch && shown++ < 8)
+            $display("router %s runs epoch %0d, advertises %0d", env.node_str(n), run_epoch[n],
+                     env.advertised[n]);
+        sr_tb_log::fail($sformatf("routers not running epoch %0d %0d cycles after it started", env.newest_epoch,
+                                  cycle - env.epoch_start_cycle[env.newest_epoch]));
+      end
+      wait_cycles(1);
+    end
+    last_run = 0;
+    for (int n = 0; n < node_count; n++)
+      if (!env.node_dead[n] && run_cycle[n] > last_run) last_run = run_cycle[n];
+  endtask
+
+  // Both ends of one link, the far end skew cycles later
+  task automatic link_down(int unsigned n, int unsigned p, longint at, int skew);
+    schedule_link(n, p, at, 1'b0);
+    schedule_link(neighbor_of(n, p), p ^ 1, at + skew, 1'b0);
+    $display("link %s port %0d down at cycle %0d, far end %0d later", env.node_str(n), p + 1, at, skew);
+  endtask
+
+  task automatic link_up_again(int unsigned n, int unsigned p, longint at, int skew);
+    schedule_link(n, p, at, 1'b1);
+    schedule_link(neighbor_of(n, p), p ^ 1, at + skew, 1'b1);
+    $display("link %s port %0d up at cycle %0d, far end %0d later", env.node_str(n), p + 1, at, skew);
+  endtask
+
+  // Every link of the nodes drops in one cycle and their NIs stop
+  task automatic nodes_fail(int unsigned nodes[$], longint at);
+    while (cycle + 1 < at) wait_cycles(1);
+    foreach (nodes[i]) begin
+      env.node_stopped(nodes[i]);
+      for (int p = 0; p < int'(NumNetPorts); p++)
+        if (port_exists(nodes[i], p)) begin
+          schedule_link(nodes[i], p, at, 1'b0);
+          schedule_link(neighbor_of(nodes[i], p), p ^ 1, at, 1'b0);
+        end
+      $display("node %s fails at cycle %0d", env.node_str(nodes[i]), at);
+    end
+  endtask
+
+  task automatic measure_epoch(string name, longint from_cycle, output longint took);
+    longint last_run;
+    wait_epoch(20000, last_run);
+    took = last_run - from_cycle;
+    $display("%s: every live router runs epoch %0d, %0d cycles after the fault", name, env.newest_epoch, took);
+    sr_tb_log::measure({name, "_epoch_cycles"}, real'(took), "cycles", "3000");
+  endtask
+
+  // One plain read on each listed router, in parallel
+  task automatic read_registers(int unsigned nodes[$], logic [11:0] addr, output logic [31:0] values[$]);
+    int unsigned previous[$];
+    values.delete();
+    foreach (nodes[i]) begin
+      previous.push_back(reads_done[nodes[i]]);
+      apb_push(nodes[i], OpRead, addr, '0);
+    end
+    foreach (nodes[i]) begin
+      while (reads_done[nodes[i]] == previous[i]) wait_cycles(1);
+      values.push_back(apb_value[nodes[i]]);
+      `SR_CHECK(!apb_value_error[nodes[i]],
+                $sformatf("router %s: pslverr on a read of %h", env.node_str(nodes[i]), addr));
+    end
+  endtask
+
+  task automatic agents_idle();
+    for (int n = 0; n < node_count; n++)
+      while (apb_ops[n].size() != 0) wait_cycles(1);
+  endtask
+
+  // Flit and error counters of one router against what the testbench saw
+  task automatic check_counters(int unsigned n);
+    int unsigned nodes[$];
+    logic [31:0] values[$];
+    nodes.push_back(n);
+    for (int p = 1; p <= int'(NumNetPorts); p++) begin
+      read_registers(nodes, RegFlitOut + 12'(8 * p), values);
+      `SR_CHECK(values[0] == 32'(env.sent_count[n * MaxNetPorts + p - 1]),
+                $sformatf("router %s FLIT_OUT[%0d] %0d, flits sent %0d", env.node_str(n), p, values[0],
+                          env.sent_count[n * MaxNetPorts + p - 1]));
+      read_registers(nodes, RegFlitIn + 12'(8 * p), values);
+      `SR_CHECK(values[0] == 32'(env.received_count[n * MaxNetPorts + p - 1]),
+                $sformatf("router %s FLIT_IN[%0d] %0d, flits received %0d", env.node_str(n), p, values[0],
+                          env.received_count[n * MaxNetPorts + p - 1]));
+    end
+    for (int p = 0; p <= int'(NumNetPorts); p++) begin
+      read_registers(nodes, RegErrors + 12'(4 * p), values);
+      `SR_CHECK(values[0] == env.packet_records[n][p],
+                $sformatf("router %s ERRORS[%0d] %0d, packet records read %0d", env.node_str(n), p, values[0],
+                          env.packet_records[n][p]));
+    end
+  endtask
+
+  // Drain what must arrive, let lost worms settle, read every record and
+  // account for every packet
+  task automatic fault_finish(string name, int unsigned counter_nodes[$]);
+    longint      start;
+    int unsigned lost;
+    int unsigned poisoned;
+    int unsigned all_nodes[$];
+    logic [31:0] values[$];
+    int unsigned missing_records;
+
+    env.gen_enable = 0;
+    start = cycle;
+    while (env.outstanding > env.waived_count) begin
+      if (cycle - start > 60000)
+        sr_tb_log::fail($sformatf("drain: %0d packets outstanding after 60000 cycles",
+                                  env.outstanding - env.waived_count));
+      wait_cycles(1);
+    end
+    wait_cycles(2000);
+
+    for (int n = 0; n < node_count; n++) begin
+      all_nodes.push_back(n);
+      apb_push(n, OpReadCount, RegRecordCount, '0);
+    end
+    mgmt_poll = 0;
+    agents_idle();
+    read_registers(all_nodes, RegRecordLost, values);
+    foreach (values[n])
+      `SR_CHECK(values[n] == 0, $sformatf("router %s: %0d records lost to overflow, so lost packets cannot be matched",
+                                          env.node_str(n), values[n]));
+
+    env.fault_accounting(lost, poisoned);
+    sr_tb_log::measure({name, "_lost_packets"}, real'(lost), "packets", "none");
+    sr_tb_log::measure({name, "_poisoned_packets"}, real'(poisoned), "packets", "none");
+
+    // Every live router reported the epoch it runs, and raised EPOCH
+    missing_records = 0;
+    for (int n = 0; n < node_count; n++)
+      if (!env.node_dead[n] && !epoch_record[n][run_epoch[n]]) begin
+        if (missing_records++ < 4)
+          $display("router %s runs epoch %0d without an epoch-change record for it", env.node_str(n), run_epoch[n]);
+      end
+    `SR_CHECK(missing_records == 0, $sformatf("%0d routers without an epoch-change record", missing_records));
+    foreach (counter_nodes[i]) check_counters(counter_nodes[i]);
+    finish_checks();
+  endtask
+
+  // FAULT TESTS
+
+  // One link down at 50% offered load, time to the new epoch everywhere
+  task automatic test_link_down(string name, int unsigned n, int unsigned p);
+    longint      down_at;
+    longint      took;
+    int unsigned ends[$];
+    fault_start();
+    set_traffic(0.5, 9, 9, 20);
+    wait_cycles(1500);
+    down_at = cycle + 1;
+    link_down(n, p, down_at, 3);
+    wait_cycles(2);
+    measure_epoch(name, down_at, took);
+    wait_cycles(1500);
+    ends.push_back(n);
+    ends.push_back(neighbor_of(n, p));
+    fault_finish(name, ends);
+    `SR_CHECK(took <= 3000, $sformatf("new epoch everywhere %0d cycles after the link went down, target 3000", took));
+  endtask
+
+  // A link fails while the header of a worm crossing it is two hops past
+  task automatic test_two_hops_past();
+    int unsigned src;
+    int unsigned dst;
+    int unsigned id;
+    int unsigned ends[$];
+    longint      took;
+    src = node_at(0, 1, 1, 0);
+    dst = node_at(3, 1, 1, 0);
+    fault_start();
+    set_traffic(0.1, 1, 9, 0);
+    wait_cycles(500);
+
+    // The NI injects with gaps so that the worm spans three links
+    env.inject_gap_pct = 70;
+    id = env.add_packet(src, dst, 0, MaxFlits, 1);
+    while (env.packets[id].hops < 3) begin
+      if (env.packets[id].state == PacketDelivered) sr_tb_log::fail("worm arrived before its header was two hops past the link");
+      wait_cycles(1);
+    end
+    $display("header of packet %0d two hops past the link at cycle %0d", id, cycle);
+    link_down(src, 0, cycle + 1, 2);
+    wait_cycles(2);
+    measure_epoch("fault_header_two_hops_past", cycle, took);
+    env.inject_gap_pct = 0;
+    wait_cycles(1000);
+    ends.push_back(src);
+    ends.push_back(neighbor_of(src, 0));
+    fault_finish("fault_header_two_hops_past", ends);
+    `SR_CHECK(env.packets[id].affected && env.packets[id].reported && env.packets[id].cut,
+              $sformatf("worm %0d: occupied %0d, reported %0d, cut or truncation record %0d", id,
+                        env.packets[id].affected, env.packets[id].reported, env.packets[id].cut));
+  endtask
+
+  // The last hd hop into the destination is dead, so packets deroute in the last plane
+  task automatic test_next_to_destination();
+    int unsigned beside;
+    int unsigned dst;
+    int unsigned ids[$];
+    int unsigned detours;
+    int unsigned ends[$];
+    longint      took;
+    beside = node_at(1, 1, 1, 0);
+    dst = node_at(1, 2, 1, 0);
+    fault_start();
+    set_traffic(0.2, 1, 9, 10);
+    wait_cycles(1000);
+    link_down(beside, 2, cycle + 1, 2);
+    wait_cycles(2);
+    measure_epoch("fault_next_to_destination", cycle, took);
+
+    // y-only and z-then-y packets that reach the node beside the destination
+    for (int i = 0; i < 8; i++) begin
+      ids.push_back(env.add_packet(node_at(1, 0, 1, 0), dst, i % 2, (i % 3) * 4 + 1, i % 2));
+      ids.push_back(env.add_packet(node_at(1, 0, (i % 2) * 2, 0), dst, (i + 1) % 2, 5, 0));
+    end
+    foreach (ids[i]) wait_delivered(ids[i], 8000);
+    detours = 0;
+    foreach (ids[i])
+      if (env.packets[ids[i]].hops > env.mesh.manhattan(env.coords[env.packets[ids[i]].src], env.coords[dst]))
+        detours++;
+    $display("packets to %s that took a deroute: %0d of %0d", env.node_str(dst), detours, ids.size());
+    `SR_CHECK(detours > 0, "no packet derouted around the dead link beside the destination");
+    ends.push_back(beside);
+    ends.push_back(dst);
+    fault_finish("fault_next_to_destination", ends);
+  endtask
+
+  // A corner link, an edge link and a corner node, one after another
+  task automatic test_edge_corner();
+    int unsigned corner;
+    int unsigned ends[$];
+    int unsigned nodes[$];
+    longint      took;
+    corner = node_at(Radix - 1, Radix - 1, Radix - 1, 0);
+    fault_start();
+    set_traffic(0.3, 1, 17, 20);
+    wait_cycles(1000);
+    link_down(node_at(0, 0, 0, 0), 0, cycle + 1, 4);
+    wait_cycles(2);
+    measure_epoch("fault_edge_corner_link", cycle, took);
+    wait_cycles(1000);
+    link_down(node_at(Radix - 1, Radix - 1, 0, 0), 4, cycle + 1, 0);
+    wait_cycles(2);
+    measure_epoch("fault_edge_corner_edge", cycle, took);
+    wait_cycles(1000);
+    nodes.push_back(corner);
+    nodes_fail(nodes, cycle + 2);
+    wait_cycles(3);
+    measure_epoch("fault_edge_corner_node", cycle, took);
+    wait_cycles(1000);
+    ends.push_back(node_at(0, 0, 0, 0));
+    fault_finish("fault_edge_corner", ends);
+  endtask
+
+  // Two neighbors fail in the same cycle
+  task automatic test_two_adjacent_nodes();
+    int unsigned nodes[$];
+    int unsigned ends[$];
+    longint      took;
+    longint      at;
+    nodes.push_back(node_at(1, 1, 1, 0));
+    nodes.push_back(node_at(1, 2, 1, 0));
+    fault_start();
+    set_traffic(0.3, 1, 17, 20);
+    wait_cycles(1500);
+    at = cycle + 2;
+    nodes_fail(nodes, at);
+    wait_cycles(3);
+    measure_epoch("two_adjacent_nodes", at, took);
+    wait_cycles(1500);
+    ends.push_back(node_at(0, 1, 1, 0));
+    fault_finish("two_adjacent_nodes", ends);
+    `SR_CHECK(took <= 3000, $sformatf("new epoch everywhere %0d cycles after the nodes failed, target 3000", took));
+  endtask
+
+  // Ordered flows across a link that fails
+  task automatic test_ordered_epoch_change();
+    int unsigned sources[4];
+    int unsigned targets[4];
+    int unsigned fenced;
+    int unsigned fences_before[NumNodes];
+    int unsigned ends[$];
+    longint      down_at;
+    longint      took;
+    sources = '{node_at(0, 1, 1, 0), node_at(1, 1, 1, 0), node_at(0, 1, 1, 0), node_at(0, 1, 2, 0)};
+    targets = '{node_at(3, 1, 1, 0), node_at(3, 2, 2, 0), node_at(2, 0, 1, 0), node_at(3, 1, 2, 0)};
+    fault_start();
+    set_traffic(0.15, 1, 9, 0);
+    for (int n = 0; n < node_count; n++) fences_before[n] = env.fence_count[n];
+    down_at = cycle + 1500;
+    while (cycle < down_at + 3000) begin
+      if (cycle == down_at) link_down(node_at(1, 1, 1, 0), 0, cycle + 1, 3);
+      if (cycle == down_at - 1000) link_down(node_at(1, 1, 2, 0), 0, cycle + 1, 3);
+      foreach (sources[i])
+        if (env.source_queue[sources[i] * 2 + i % 2].size() < 2)
+          void'(env.add_packet(sources[i], targets[i], i % 2, $urandom_range(9, 1), 1));
+      wait_cycles(1);
+    end
+    took = 0;
+    fenced = 0;
+    for (int n = 0; n < node_count; n++) if (env.fence_count[n] < fences_before[n] + 2) fenced++;
+    $display("routers that did not raise epoch_change_o once per fault: %0d", fenced);
+    `SR_CHECK(fenced == 0, $sformatf("%0d routers did not raise epoch_change_o once per fault", fenced));
+    ends.push_back(node_at(1, 1, 1, 0));
+    fault_finish("ordered_epoch_change", ends);
+  endtask
+
+  // The link drops at each flit position of worms of 1, 2, 5 and 17 flits,
+  // with the flit unsent on the pins or lost on the wire
+  task automatic test_every_flit();
+    int unsigned a;
+    int unsigned b;
+    int unsigned dst;
+    int unsigned lengths[4];
+    int unsigned episodes;
+    int unsigned ends[$];
+    longint      took;
+    a = interior_node();
+    b = neighbor_of(a, 0);
+    dst = (Radix > 3) ? neighbor_of(b, 0) : b;
+    lengths = '{1, 2, 5, 17};
+    episodes = 0;
+    fault_start();
+    set_traffic(0.1, 1, 9, 0);
+    foreach (lengths[l])
+      for (int index = 0; index < int'(lengths[l]); index++) begin
+        if (lengths[l] == 17 && !(index <= 1 || index == 8 || index >= 15)) continue;
+        for (int mode = 0; mode < 2; mode++) begin
+          int unsigned id;
+          longint      start;
+          id = env.add_packet(a, dst, (index + mode) % 2, lengths[l], 1);
+          arm_cut(a, 0, id, index, mode, 2);
+          start = cycle;
+          while (cut_armed[a][0]) begin
+            if (cycle - start > 5000)
+              sr_tb_log::fail($sformatf("flit %0d of packet %0d never reached the link", index, id));
+            wait_cycles(1);
+          end
+          $display("episode %0d: %0d-flit packet %0d, flit %0d, %s", episodes, lengths[l], id, index,
+                   mode == 0 ? "unsent on the pins" : "lost on the wire");
+          measure_epoch($sformatf("every_flit_down_%0d", episodes), cut_cycle[a][0], took);
+          link_up_again(a, 0, cycle + 5, 7);
+          wait_cycles(20);
+          measure_epoch($sformatf("every_flit_up_%0d", episodes), cycle - 15, took);
+          episodes++;
+        end
+      end
+    ends.push_back(a);
+    ends.push_back(b);
+    fault_finish("link_down_every_flit", ends);
+  endtask
+
+  // Link flaps with skewed edges at both ends
+  task automatic test_link_flap();
+    int unsigned a;
+    int unsigned b;
+    int unsigned ends[$];
+    longint      took;
+    longint      sent_before;
+    a = interior_node();
+    b = neighbor_of(a, 2);
+    fault_start();
+    set_traffic(0.3, 1, 17, 20);
+    wait_cycles(1000);
+
+    // Down, then up with the far end 8 cycles late
+    link_down(a, 2, cycle + 1, 3);
+    wait_cycles(300);
+    link_up_again(a, 2, cycle + 1, 8);
+    wait_cycles(10);
+    measure_epoch("link_flap_far_late", cycle - 9, took);
+    flap_traffic(a, 2);
+
+    // Down, then up with the far end 12 cycles early
+    link_down(b, 3, cycle + 1, 5);
+    wait_cycles(400);
+    link_up_again(a, 2, cycle + 13, -12);
+    wait_cycles(15);
+    measure_epoch("link_flap_far_early", cycle - 14, took);
+    flap_traffic(a, 2);
+
+    // A bounce shorter than labeling, with worms in the buffers
+    link_down(a, 2, cycle + 1, 2);
+    link_up_again(a, 2, cycle + 25, 12);
+    wait_cycles(40);
+    measure_epoch("link_flap_bounce", cycle - 39, took);
+    flap_traffic(a, 2);
+
+    ends.push_back(a);
+    ends.push_back(b);
+    fault_finish("link_flap_skewed", ends);
+  endtask
+
+  // After a flap the link carries flits in both directions again
+  task automatic flap_traffic(int unsigned a, int unsigned p);
+    int unsigned b;
+    int unsigned there;
+    int unsigned back;
+    longint      sent_there;
+    longint      sent_back;
+    b = neighbor_of(a, p);
+    sent_there = env.sent_count[a * MaxNetPorts + p];
+    sent_back = env.sent_count[b * MaxNetPorts + (p ^ 1)];
+    there = env.add_packet(a, b, 0, 9, 1);
+    back = env.add_packet(b, a, 1, 9, 1);
+    wait_delivered(there, 5000);
+    wait_delivered(back, 5000);
+    `SR_CHECK(env.sent_count[a * MaxNetPorts + p] > sent_there && env.sent_count[b * MaxNetPorts + (p ^ 1)] > sent_back,
+              "no flit crossed the link in both directions after it came back up");
+  endtask
+
+  // Node removal through REMOVAL in mid-traffic
+  task automatic test_node_removal();
+    int unsigned node;
+    int unsigned nodes[$];
+    int unsigned ends[$];
+    logic [31:0] values[$];
+    longint      start;
+    longint      took;
+    node = interior_node();
+    nodes.push_back(node);
+    fault_start();
+    set_traffic(0.3, 1, 17, 20);
+    wait_cycles(1500);
+    start = cycle;
+    env.node_removing(node);
+    env.set_node_removed(node, 1'b1);
+    apb_push(node, OpWrite, RegRemoval, 32'h1);
+    measure_epoch("node_removal", start, took);
+
+    // Complete bit with its interrupt
+    forever begin
+      read_registers(nodes, RegRemoval, values);
+      if (values[0][1]) break;
+      if (cycle - start > 20000) sr_tb_log::fail("REMOVAL bit 1 not set 20000 cycles after the command");
+      wait_cycles(20);
+    end
+    `SR_CHECK(values[0][0], "REMOVAL command bit reads zero");
+    sr_tb_log::measure("node_removal_complete_cycles", real'(cycle - start), "cycles", "none");
+    wait_cycles(10);
+    `SR_CHECK(removed_irq[node], "REMOVED interrupt not seen when the removal completed");
+    wait_cycles(1000);
+    ends.push_back(node);
+    fault_finish("node_removal_mid_traffic", ends);
+  endtask
+
+  // A second link fails while the first one's epoch labels, or drains
+  task automatic test_second_trigger(bit during_drain);
+    int unsigned generation_before;
+    int unsigned ends[$];
+    longint      down_at;
+    longint      took;
+    string       name;
+    name = during_drain ? "trigger_during_drain" : "trigger_during_labeling";
+    fault_start();
+    set_traffic(0.3, 1, 17, 20);
+    wait_cycles(1000);
+    generation_before = env.generation;
+    down_at = cycle + 1;
+    link_down(interior_node(), 0, down_at, 2);
+    if (during_drain) begin
+      epoch_watch = 1;
+      draining_seen = 0;
+      while (!draining_seen) begin
+        if (cycle - down_at > 5000) sr_tb_log::fail("no router seen draining 5000 cycles after the first fault");
+        wait_cycles(1);
+      end
+      epoch_watch = 0;
+    end else begin
+      wait_cycles(40);
+      `SR_CHECK(env.generation > generation_before, "first fault started no epoch within 40 cycles");
+    end
+    $display("second fault at cycle %0d, %0d cycles after the first", cycle + 1, cycle + 1 - down_at);
+    link_down(node_at(0, 0, 1, 0), 2, cycle + 1, 2);
+    wait_cycles(2);
+    measure_epoch(name, down_at, took);
+    `SR_CHECK(env.generation >= generation_before + 2,
+              $sformatf("the two faults started %0d epochs, expected at least 2", env.generation - generation_before));
+    wait_cycles(1000);
+    ends.push_back(interior_node());
+    fault_finish(name, ends);
+  endtask
+
+  // Uniform sweep as in the fault-free test with three nodes down. Accepted
+  // throughput is per live node, against the same bisection bound.
+  task automatic test_three_faulty_nodes();
+    real         loads[8] = '{0.20, 0.30, 0.40, 0.45, 0.50, 0.55, 0.60, 0.70};
+    int unsigned nodes[$];
+    int unsigned live;
+    real         accepted;
+    real         peak;
+    real         peak_load;
+    longint      took;
+    longint      window;
+    window = 2000;
+    nodes.push_back(node_at(1, 1, 1, 0));
+    nodes.push_back(node_at(2, 2, 2, 0));
+    nodes.push_back(node_at(0, 3, 2, 0));
+    live = NumNodes - nodes.size();
+    fault_start();
+    nodes_fail(nodes, cycle + 2);
+    wait_cycles(3);
+    measure_epoch("three_faulty_nodes_3d", cycle, took);
+    wait_cycles(500);
+
+    env.gen_flits_min = 9;
+    env.gen_flits_max = 9;
+    env.gen_queue_cap = 0;
+    env.gen_ordered_pct = 0;
+    peak = 0.0;
+    peak_load = 0.0;
+    foreach (loads[i]) begin
+      longint start;
+      env.gen_load = loads[i];
+      env.window_start = cycle + 1000;
+      env.window_end = env.window_start + window;
+      env.window_flits = 0;
+      env.window_offered = 0;
+      env.delivered_packets = 0;
+      env.gen_enable = 1;
+      wait_cycles(1000 + window);
+      env.gen_enable = 0;
+      start = cycle;
+      while (env.outstanding > env.waived_count) begin
+        if (cycle - start > 60000) sr_tb_log::fail("drain after a load point did not finish in 60000 cycles");
+        wait_cycles(1);
+      end
+      accepted = real'(env.window_flits) / real'(live * window);
+      $display("load %0.2f: offered %0.4f accepted %0.4f per live node, delivered %0d packets", loads[i],
+               real'(env.window_offered) / real'(live * window), accepted, env.delivered_packets);
+      sr_tb_log::measure($sformatf("three_faulty_nodes_3d_accepted_%0.2f", loads[i]), accepted,
+                         "of_bisection_bound", "none");
+      if (accepted > peak) begin
+        peak = accepted;
+        peak_load = loads[i];
+      end
+    end
+    $display("peak accepted %0.4f at offered load %0.2f", peak, peak_load);
+    sr_tb_log::measure("three_faulty_nodes_3d_throughput", peak, "of_bisection_bound", "0.45");
+    fault_finish("three_faulty_nodes_3d", nodes);
+    `SR_CHECK(peak >= 0.45, $sformatf("peak accepted throughput %0.4f of the bisection bound, target 0.45", peak));
+  endtask
+
   // MAIN
 
   initial begin
@@ -778,10 +1689,11 @@ module tb_mesh;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycle_budget)) cycle_budget = 100_000;
+    node_count = NumNodes;
     sr_tb_log::test_name = test_name;
     sr_tb_log::seed = seed;
     void'($urandom(seed));
-    for (int n = 0; n < int'(NumNodes); n++)
+    for (int n = 0; n < node_count; n++)
       for (int p = 0; p < int'(NumNetPorts); p++) begin
         link_enable[n][p] = 0;
         link_rise[n][p] = 0;
@@ -802,6 +1714,21 @@ module tb_mesh;
       "o3_back_to_back":   test_o3_back_to_back();
       "backpressure":      test_backpressure();
       "reset_traffic":     test_reset_traffic();
+      "link_down_interior": test_link_down(test_name, interior_node(), 0);
+      "link_down_edge":     test_link_down(test_name, node_at(0, Radix - 1, NumDims == 4 ? 0 : 1, NumDims == 4 ? 1 : 0),
+                                         NumDims == 4 ? 6 : 4);
+      "link_down_corner":   test_link_down(test_name, 0, NumDims == 4 ? 4 : 2);
+      "two_hops_past":      test_two_hops_past();
+      "next_to_destination": test_next_to_destination();
+      "edge_corner":        test_edge_corner();
+      "two_adjacent_nodes": test_two_adjacent_nodes();
+      "ordered_epoch_change": test_ordered_epoch_change();
+      "every_flit":         test_every_flit();
+      "link_flap":          test_link_flap();
+      "node_removal":       test_node_removal();
+      "trigger_labeling":   test_second_trigger(1'b0);
+      "trigger_drain":      test_second_trigger(1'b1);
+      "three_faulty_nodes": test_three_faulty_nodes();
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
