@@ -10,7 +10,7 @@ TESTS     ?=
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth model mutants pnr clean
+.PHONY: all lint test elab formal coverage synth model mutants pnr clean
 
 all: lint elab test
 
@@ -42,6 +42,17 @@ elab:
 	    -p "select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
 	    -p "check -assert"; \
 	done
+
+# COVERAGE
+
+coverage:
+	SR_COVERAGE=1 SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/run_tests.py $(TESTS); \
+	SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/coverage_report.py
+
+# FORMAL
+
+formal:
+	SR_BUILD_DIR=$(BUILD) bash dv/formal/run_formal.sh
 
 # SYNTHESIS AND LAYOUT
 

@@ -134,3 +134,70 @@ Second review
      - serious
      - A slot is freed and its credit returned only after its flit has been sent onward. Rewinding the VC to the unsent head is part of the link-down work.
      - Not yet built.
+
+Review of the pool share and the fault path
+===========================================
+
+The sender's limit on each VC's share of the pool, and the specification's rules for epochs, link down, node removal, records and their registers, were given to one reviewer who had no part in them and saw only the specification and the requirements. The reviewer worked the cases by hand and checked the pool numbers with a search over every order in which VCs can take pool slots. Each row below came with a concrete case. The rules were changed in the specification as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - P1
+     - With four VCs streaming the shares settle at 6, 6, 5 and 5 pool slots, so 30 slots are in use, not 32, and the pool in use can reach 24 (three VCs at 16, 6 and 2), which the text said it could not.
+     - minor
+     - The table and the sentence were corrected. The rate of one flit per cycle still holds, because the 27-cycle loop needs 27 slots.
+     - ``fv_output_port`` proves that no VC takes more than 16 pool slots and that the receiver is never overrun (``make formal``).
+   * - P2
+     - After a link bounce a VC holding five old flits behind a blocked head withholds the pool bit, so each VC of the other class has only its two reserved slots, four flits per loop for the class instead of the six promised.
+     - minor
+     - The specification states that the guarantee between the classes holds once the pool bit is taken, and what each VC gets before that.
+     - ``link_flap_skewed`` (mesh).
+   * - E1
+     - The two ends of a link can see it fall up to 12 cycles apart. A single-flit packet sent after the receiver fell but before the sender did is lost outside the unconfirmed window, and a link that rises at one end before the far end has fallen delivers body flits with no head.
+     - serious
+     - The link contract bounds the fall skew at K = 12 cycles (``LinkSkew``) and forbids a rise before both ends have fallen. The unconfirmed window is ``LinkLatency + LinkSkew`` cycles.
+     - ``link_flap_skewed``, ``link_down_3d_*`` and ``link_down_4d_*`` with skewed falls (mesh).
+   * - E2
+     - A router reset for three cycles comes back before its neighbor's link controller notices. The neighbor's body flits reach an empty buffer with no head and block that VC's credit-init for good.
+     - serious
+     - The link contract holds ``link_up_i`` low at both ends of every link of a router in reset, rising only after the reset has ended.
+     - ``reset_single_router`` (mesh).
+   * - E3
+     - A router without an epoch sends no word, so a mesh leaving reset together never starts an epoch and no local port ever takes a head.
+     - serious
+     - A router that has received no word for ``2 * RefreshPeriod`` cycles with a link up starts epoch 0 and labels it with its neighbors.
+     - Every mesh test starts from reset. ``label_3d_*`` and ``label_4d_*`` check the join.
+   * - E4
+     - A router reset alone while the mesh moves on runs epoch 0 alone, and its neighbors are at 8 when the links return. Neither epoch is newer than the other, and ``epoch_change_o`` stays high across the mesh.
+     - serious
+     - A router whose links are all down marks its epoch as alone, and adopts the epoch of the first word it receives afterwards whatever the serial comparison says.
+     - ``label_3d_isolated_rejoin`` (label engine bench).
+   * - E5
+     - A neighbor sends a head routed in its draining phase ahead of one routed while it was still labeling, so the old head is not at the front of its VC. Counting only the oldest heads lets the router run the new epoch while an old-epoch head is held.
+     - serious
+     - Every held head has its own old bit, set when it is written with an older epoch and for every held head when ``target`` changes.
+     - ``trigger_during_drain`` (mesh).
+   * - E6
+     - A truncated packet that is then sunk or cut drops its poisoned tail, and the VC's credit-init waited for that tail to be sent, so the VC never came back on that link.
+     - serious
+     - Credit-init waits until the poisoned tail has left the VC, sent or dropped.
+     - ``link_down_every_flit`` (mesh).
+   * - E7
+     - Records from three ports with the queue one short of full left the drop count and the same-cycle epoch-change record undefined.
+     - minor
+     - The controller takes one record per cycle, entering or dropping it, and the rest stay offered. The epoch-change record takes its cycle alone.
+     - ``reconfig_record_queue`` (label engine bench), ``regs_3d_events_seed1``.
+   * - E8
+     - An ``OVERRIDE`` write and a link change in one cycle, and a ``REMOVAL`` clear in the cycle the removal completes, had no stated outcome.
+     - minor
+     - Triggers in one cycle start one epoch. A clear in the cycle of completion wins, so ``REMOVED`` is not set.
+     - ``regs_3d_events_seed1``; the removal case is not yet tested.
+
+The reviewer also recomputed the 28-cycle credit loop (27 for a body flit), the per-VC rates with one, two and three VCs streaming, the 16 and 22 slots held by one and two blocked VCs, the stream of a 17-flit packet on an idle mesh, credit-init with link-up edges 12 cycles apart, the re-route of a head whose only port went down while labeling (finding L1), a head caught unsent in the output register, and the register offsets of both builds, and found them sound. Node removal with a neighbor whose allocated head has not yet left was not shown to fail and not shown sound, because the specification bounds no arbitration delay at the neighbor.

@@ -15,6 +15,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
+COVERAGE = os.environ.get("SR_COVERAGE") == "1"
 DEFAULT_TIMEOUT = 900
 
 
@@ -72,6 +73,8 @@ def build_one(name, spec, jobs):
                "--x-initial", "unique", "--top-module", spec["top"],
                "-Mdir", outdir, "-o", "sim", "-j", str(jobs),
                "-CFLAGS", "-O1"] + args
+    if COVERAGE:
+        command += ["--coverage-line", "--coverage-user"]
     log = os.path.join(BUILD, "logs", f"build_{name}.log")
     # The hierarchical mesh builds now and then fail in Verilator's own make
     # step under load and pass when run again, so a failed build gets one retry
@@ -89,6 +92,9 @@ def run_one(test):
     log = os.path.join(BUILD, "logs", f"{test['name']}.log")
     command = [binary, f"+test={test['name']}", "+verilator+rand+reset+2"]
     command += test["plusargs"]
+    if COVERAGE:
+        data = os.path.join(BUILD, "coverage", f"{test['name']}.dat")
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     reason = ""
     try:
@@ -137,6 +143,7 @@ def main():
 
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "reports"), exist_ok=True)
+    os.makedirs(os.path.join(BUILD, "coverage"), exist_ok=True)
 
     needed = sorted({t["build"] for t in tests})
     broken = set()
