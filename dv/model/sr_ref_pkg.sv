@@ -703,4 +703,220 @@ package sr_ref_pkg;
 
   endclass
 
+  // LABEL AND EPOCH MODEL
+
+  // The label map keeps what each router sees at its own end of each link, so a
+  // link whose two ends change at different cycles and an override that names
+  // one neighbor can be modeled. Nothing here calls the routing part above.
+
+  function automatic bit ref_epoch_newer(sr_epoch_t a, sr_epoch_t b);
+    int unsigned diff;
+    diff = (int'(a) - int'(b)) & 15;
+    return diff >= 1 && diff <= 7;
+  endfunction
+
+  class sr_ref_label_map;
+    int unsigned num_dims;
+    sr_coords_t  extent;
+    int unsigned num_nodes;
+    int unsigned diameter;
+
+    bit          link_up[];   // node * MaxNetPorts + port - 1, this router's own end
+    bit          named[];     // override, node * MaxNetPorts + port - 1
+    bit          removal[];
+    sr_label_e   labels[];    // node * MaxSubnets + subnet
+
+    function new(int unsigned num_dims, sr_coords_t extent);
+      this.num_dims = num_dims;
+      this.extent = extent;
+      for (int d = int'(num_dims); d < MaxDims; d++) this.extent[d] = '0;
+      num_nodes = 1;
+      diameter = 0;
+      for (int d = 0; d < int'(num_dims); d++) begin
+        num_nodes *= int'(this.extent[d]) + 1;
+        diameter += int'(this.extent[d]);
+      end
+      link_up = new[num_nodes * MaxNetPorts];
+      named = new[num_nodes * MaxNetPorts];
+      removal = new[num_nodes];
+      labels = new[num_nodes * MaxSubnets];
+      all_up();
+    endfunction
+
+    // NODES AND PORTS
+
+    function int unsigned subnets();
+      return 2 * (num_dims - 1);
+    endfunction
+
+    function int unsigned index(sr_coords_t node);
+      int unsigned id;
+      id = 0;
+      for (int d = int'(num_dims) - 1; d >= 0; d--) id = id * (int'(extent[d]) + 1) + int'(node[d]);
+      return id;
+    endfunction
+
+    function sr_coords_t coords(int unsigned id);
+      sr_coords_t node;
+      node = '0;
+      for (int d = 0; d < int'(num_dims); d++) begin
+        node[d] = sr_coord_t'(id % (int'(extent[d]) + 1));
+        id = id / (int'(extent[d]) + 1);
+      end
+      return node;
+    endfunction
+
+    function bit has_port(int unsigned id, int unsigned port);
+      sr_coords_t node;
+      int unsigned dim;
+      if (port == 0 || port > 2 * num_dims) return 0;
+      node = coords(id);
+      dim = (port - 1) / 2;
+      if (port % 2 == 0) return node[dim] != 0;
+      return node[dim] < extent[dim];
+    endfunction
+
+    function int unsigned far_node(int unsigned id, int unsigned port);
+      sr_coords_t node;
+      int unsigned dim;
+      node = coords(id);
+      dim = (port - 1) / 2;
+      if (port % 2 == 0) node[dim] = node[dim] - 1'b1;
+      else node[dim] = node[dim] + 1'b1;
+      return index(node);
+    endfunction
+
+    function int unsigned far_port(int unsigned port);
+      return (port % 2 == 0) ? port - 1 : port + 1;
+    endfunction
+
+    // Port on the given dimension, plus or minus
+    function int unsigned dim_port(int unsigned dim, bit minus);
+      return 1 + 2 * dim + (minus ? 1 : 0);
+    endfunction
+
+    // Low and high dimension of a plane: 3D xy, zy; 4D xy, yz, wz
+    function int unsigned low_dim(int unsigned plane);
+      if (plane == 0) return 0;
+      if (num_dims == 3) return 2;
+      return (plane == 1) ? 1 : 3;
+    endfunction
+
+    function int unsigned high_dim(int unsigned plane);
+      if (num_dims == 3 || plane == 0) return 1;
+      return 2;
+    endfunction
+
+    // FAULT MAP
+
+    function void all_up();
+      for (int unsigned id = 0; id < num_nodes; id++) begin
+        removal[id] = 0;
+        for (int unsigned port = 1; port <= MaxNetPorts; port++) begin
+          link_up[id * MaxNetPorts + port - 1] = has_port(id, port);
+          named[id * MaxNetPorts + port - 1] = 0;
+        end
+      end
+    endfunction
+
+    function void set_end(int unsigned id, int unsigned port, bit up);
+      link_up[id * MaxNetPorts + port - 1] = up && has_port(id, port);
+    endfunction
+
+    function bit end_up(int unsigned id, int unsigned port);
+      return link_up[id * MaxNetPorts + port - 1];
+    endfunction
+
+    // A router with no link up at its own end
+    function bit isolated(int unsigned id);
+      for (int unsigned port = 1; port <= 2 * num_dims; port++) if (end_up(id, port)) return 0;
+      return 1;
+    endfunction
+
+    // The neighbor counts as faulty at this router
+    function bit counts_faulty(int unsigned id, int unsigned port);
+      if (!end_up(id, port)) return 1;
+      if (named[id * MaxNetPorts + port - 1]) return 1;
+      return removal[far_node(id, port)];
+    endfunction
+
+    // LABELS
+
+    function sr_label_e label(int unsigned id, int unsigned subnet);
+      return labels[id * MaxSubnets + subnet];
+    endfunction
+
+    // Mesh edges are not faults
+    protected function bit blocked(int unsigned id, int unsigned port, int unsigned subnet);
+      if (!has_port(id, port)) return 0;
+      if (counts_faulty(id, port)) return 1;
+      return label(far_node(id, port), subnet) != LabelSafe;
+    endfunction
+
+    // Every router starts safe and unsafe only grows, so the sweep ends at the
+    // least fixpoint, which is what a router reaches by labeling from scratch
+    function void compute_labels();
+      foreach (labels[i]) labels[i] = LabelSafe;
+      for (int unsigned subnet = 0; subnet < subnets(); subnet++) begin
+        int unsigned plane;
+        int unsigned ld_plus;
+        int unsigned ld_minus;
+        int unsigned hd_port;
+        bit changed;
+        plane = subnet / 2;
+        ld_plus = dim_port(low_dim(plane), 0);
+        ld_minus = dim_port(low_dim(plane), 1);
+        hd_port = dim_port(high_dim(plane), subnet % 2 == 1);
+        do begin
+          changed = 0;
+          for (int unsigned id = 0; id < num_nodes; id++) begin
+            if (labels[id * MaxSubnets + subnet] != LabelSafe) continue;
+            if (blocked(id, hd_port, subnet) && (blocked(id, ld_plus, subnet) || blocked(id, ld_minus, subnet))) begin
+              labels[id * MaxSubnets + subnet] = LabelUnsafe;
+              changed = 1;
+            end
+          end
+        end while (changed);
+      end
+    endfunction
+
+    // ADVERTISED WORD
+
+    function logic [MaxNetPorts-1:0] alive(int unsigned id);
+      logic [MaxNetPorts-1:0] mask;
+      mask = '0;
+      for (int unsigned port = 1; port <= 2 * num_dims; port++)
+        mask[port - 1] = has_port(id, port) && !counts_faulty(id, port);
+      return mask;
+    endfunction
+
+    function logic [MaxSubnets-1:0][3:0] usable(int unsigned id);
+      logic [MaxSubnets-1:0][3:0] mask;
+      mask = '0;
+      for (int unsigned subnet = 0; subnet < subnets(); subnet++) begin
+        int unsigned plane;
+        plane = subnet / 2;
+        for (int unsigned b = 0; b < 4; b++) begin
+          int unsigned port;
+          port = dim_port(b < 2 ? low_dim(plane) : high_dim(plane), b % 2 == 1);
+          mask[subnet][b] = has_port(id, port) && !counts_faulty(id, port) &&
+                            label(far_node(id, port), subnet) == LabelSafe;
+        end
+      end
+      return mask;
+    endfunction
+
+    // Epoch, stability and settled are left zero
+    function sr_sb_word_t word(int unsigned id);
+      sr_sb_word_t w;
+      w = '0;
+      for (int unsigned subnet = 0; subnet < subnets(); subnet++) w.label[subnet] = label(id, subnet);
+      w.usable = usable(id);
+      w.alive = alive(id);
+      w.removal = removal[id];
+      return w;
+    endfunction
+
+  endclass
+
 endpackage

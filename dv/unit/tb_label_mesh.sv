@@ -1,0 +1,1761 @@
+module tb_label_mesh
+  import sr_pkg::*;
+  import sr_ref_pkg::*;
+  import sr_unit_pkg::*;
+#(
+    parameter int unsigned NumDims = 3,
+    parameter int unsigned SizeX   = 4,
+    parameter int unsigned SizeY   = 4,
+    parameter int unsigned SizeZ   = 4,
+    parameter int unsigned SizeW   = 1
+);
+
+  localparam sr_cfg_t Cfg = (NumDims == 4) ? SrCfg4d : SrCfg3d;
+  localparam int unsigned NumNetPorts = 2 * NumDims;
+  localparam int unsigned NumPorts = NumNetPorts + 1;
+  localparam int unsigned NumSubnets = 2 * (NumDims - 1);
+  localparam int unsigned NumNodes = SizeX * SizeY * SizeZ * SizeW;
+  localparam int Latency = Cfg.LinkLatency;
+  localparam int Refresh = Cfg.RefreshPeriod;
+  localparam int Depth = Cfg.RecordDepth;
+  localparam int MaxSkew = 12;
+  localparam int RemovalQuiet = 2 * Cfg.LinkLatency + 8;
+  localparam longint RunBound = 3000;  // requirement: new epoch run within 3,000 cycles of a link change
+  localparam int unsigned Sizes[MaxDims] = '{SizeX, SizeY, SizeZ, SizeW};
+
+  function automatic sr_coords_t node_coords(int unsigned id);
+    sr_coords_t node;
+    node = '0;
+    for (int d = 0; d < int'(NumDims); d++) begin
+      node[d] = sr_coord_t'(id % Sizes[d]);
+      id = id / Sizes[d];
+    end
+    return node;
+  endfunction
+
+  function automatic sr_coords_t extent_straps();
+    sr_coords_t extent;
+    extent = '0;
+    for (int d = 0; d < int'(NumDims); d++) extent[d] = sr_coord_t'(Sizes[d] - 1);
+    return extent;
+  endfunction
+
+  localparam sr_coords_t Extent = extent_straps();
+
+  // DUT SIGNALS
+
+  logic clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  logic                                         rst_n        [NumNodes];
+  logic            [NumNetPorts-1:0]            link_up      [NumNodes];
+  sr_sideband_t    [NumNetPorts-1:0]            sb_in        [NumNodes];
+  sr_sideband_t    [NumNetPorts-1:0]            sb_out       [NumNodes];
+  sr_ctrl_cmd_t                                 cmd          [NumNodes];
+  sr_ctrl_status_t                              status       [NumNodes];
+  logic            [   NumPorts-1:0][NumVcs-1:0] drain        [NumNodes];
+  logic            [   NumPorts-1:0]            empty        [NumNodes];
+  sr_record_req_t  [   NumPorts-1:0]            in_record    [NumNodes];
+  logic            [   NumPorts-1:0]            in_ready     [NumNodes];
+  sr_record_req_t  [NumNetPorts-1:0]            out_record   [NumNodes];
+  logic            [NumNetPorts-1:0]            out_ready    [NumNodes];
+  logic                                         inject_enable[NumNodes];
+  logic                                         ordered_hold [NumNodes];
+  logic                                         epoch_change [NumNodes];
+  sr_epoch_state_t                              epoch_state  [NumNodes];
+  logic            [ MaxSubnets-1:0][1:0]       active_label [NumNodes];
+  sr_sb_word_t                                  own_word     [NumNodes];
+  sr_sb_word_t     [NumNetPorts-1:0]            kept_word    [NumNodes];
+  logic            [   NumPorts-1:0]            port_up      [NumNodes];
+
+  // Each pair is wired as in the router's fault control section
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node
+    localparam sr_coords_t Node = node_coords(n);
+
+    sr_epoch_state_t                    epoch;
+    logic                               epoch_start;
+    logic                               epoch_run;
+    logic                               newer_valid;
+    sr_epoch_t                          newer_epoch;
+    logic                               labels_stable;
+    logic            [MaxSubnets-1:0][1:0] own_label;
+    logic            [StabilityWidth-1:0]  settled;
+    logic                                  peers_ran;
+
+    sr_label_engine #(
+        .Cfg(Cfg)
+    ) u_label_engine (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n[n]),
+        .node_i         (Node),
+        .extent_i       (Extent),
+        .link_up_i      (link_up[n]),
+        .sideband_i     (sb_in[n]),
+        .sideband_o     (sb_out[n]),
+        .override_i     (cmd[n].fault_override[NumNetPorts-1:0]),
+        .removal_i      (cmd[n].removal),
+        .epoch_i        (epoch),
+        .start_i        (epoch_start),
+        .run_i          (epoch_run),
+        .newer_valid_o  (newer_valid),
+        .newer_epoch_o  (newer_epoch),
+        .stable_o       (labels_stable),
+        .settled_o      (settled),
+        .peers_ran_o    (peers_ran),
+        .own_word_o     (own_word[n]),
+        .neighbor_word_o(kept_word[n]),
+        .port_up_o      (port_up[n]),
+        .label_o        (own_label)
+    );
+
+    sr_reconfig #(
+        .Cfg(Cfg)
+    ) u_reconfig (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n[n]),
+        .extent_i          (Extent),
+        .link_up_i         (link_up[n]),
+        .epoch_o           (epoch),
+        .start_o           (epoch_start),
+        .run_o             (epoch_run),
+        .newer_valid_i     (newer_valid),
+        .newer_epoch_i     (newer_epoch),
+        .stable_i          (labels_stable),
+        .settled_i         (settled),
+        .peers_ran_i       (peers_ran),
+        .label_i           (own_label),
+        .drain_i           (drain[n]),
+        .empty_i           (empty[n]),
+        .in_record_i       (in_record[n]),
+        .in_record_ready_o (in_ready[n]),
+        .out_record_i      (out_record[n]),
+        .out_record_ready_o(out_ready[n]),
+        .inject_enable_o   (inject_enable[n]),
+        .ordered_hold_o    (ordered_hold[n]),
+        .epoch_change_o    (epoch_change[n]),
+        .cmd_i             (cmd[n]),
+        .status_o          (status[n])
+    );
+
+    assign epoch_state[n] = epoch;
+    assign active_label[n] = own_label;
+  end
+
+  class Bench;
+
+    // LINK MODEL
+
+    typedef struct {
+      sr_sb_word_t word;
+      longint      sent;
+      longint      due;
+      bit          lost;
+    } wire_word_t;
+
+    wire_word_t  wire_q       [NumNodes][NumNetPorts][$];  // words sent by a node on a port
+    bit          end_up       [NumNodes][NumNetPorts];     // link_up driven at this end
+    longint      end_rise     [NumNodes][NumNetPorts];
+    longint      link_fall    [NumNodes][NumNetPorts];     // last fall at either end
+    sr_sb_word_t rx_word      [NumNodes][NumNetPorts];     // last word delivered at this end
+    bit          rx_fresh     [NumNodes][NumNetPorts];     // a word arrived since this end rose
+    longint      rx_at        [NumNodes][NumNetPorts];
+    longint      tx_at        [NumNodes][NumNetPorts];     // last valid word on the pins
+    sr_sb_word_t adv_word     [NumNodes];                  // last word sent on any live port
+    longint      adv_at       [NumNodes];
+
+    // SCHEDULED EVENTS
+
+    typedef enum int {
+      EventLink,
+      EventOverride,
+      EventRemoval,
+      EventReset,
+      EventDrain,
+      EventEmpty
+    } event_kind_e;
+
+    typedef struct {
+      longint      at;
+      event_kind_e kind;
+      int unsigned node;
+      int unsigned port;
+      int unsigned value;
+    } event_t;
+
+    event_t pending[$];
+    longint last_change;  // last cycle the fault map changed at any end
+
+    // ROUTER TRACKING
+
+    typedef struct packed {
+      logic [MaxNetPorts-1:0] link;
+      logic [MaxNetPorts-1:0] named;
+      logic                   removal;
+    } view_t;
+
+    sr_ref_label_map map;       // fault map as every end sees it now
+    view_t           view_now  [NumNodes];
+    view_t           view_prev [NumNodes];
+    longint          view_change_at[NumNodes];
+
+    bit              in_reset  [NumNodes];
+    longint          reset_end [NumNodes];
+    bit              ran       [NumNodes];  // ran an epoch since reset
+    longint          first_run [NumNodes];
+    bit              labeling_seen[NumNodes];
+    sr_epoch_state_t state_prev[NumNodes];
+    logic            ec_prev   [NumNodes];
+    bit              ec_known  [NumNodes];
+    logic [MaxSubnets-1:0][1:0] label_prev[NumNodes];
+    logic            drain_prev[NumNodes];
+    longint          last_run  [NumNodes];
+    longint          last_start[NumNodes];
+    int unsigned     runs      [NumNodes];
+    int unsigned     run_pulses[NumNodes];
+    longint          last_pulse[NumNodes];
+    longint          pulse_due [NumNodes];
+    longint          removal_cleared[NumNodes];
+    sr_epoch_t       run_epochs[NumNodes][$];  // epoch-change records not yet popped
+    bit              pop_wait  [NumNodes];
+    bit              records_quiet[NumNodes];   // bench pops this router's records
+    int unsigned     drain_hold[NumNodes];     // cycles to hold a drain bit once the router leaves idle
+    longint          drain_until[NumNodes];
+    longint          drain_set_at[NumNodes];
+    longint          empty_until[NumNodes];
+    bit              removal_done_prev[NumNodes];
+    longint          removal_started[NumNodes];  // cycle the command rose, -1 when clear
+    longint          removal_epoch_gen[NumNodes];
+    longint          removal_cond_at[NumNodes];
+    longint          empty_since[NumNodes];
+    longint          removal_done_at[NumNodes];
+
+    // Epoch numbers unwrapped into generations
+    bit              gen_valid;
+    longint          newest_gen;
+    sr_epoch_t       newest_epoch;
+    longint          target_gen[NumNodes];
+    longint          entry_at  [NumNodes][longint];
+    view_t           entry_view[NumNodes][longint];
+    bit              gen_impure[longint];
+    longint          gen_declared[longint];
+
+    typedef enum int {
+      ClaimDeclared,
+      ClaimRun,
+      ClaimWord
+    } claim_kind_e;
+
+    typedef struct {
+      claim_kind_e kind;
+      int unsigned node;
+      longint      gen;
+      longint      at;
+      logic [MaxSubnets-1:0][1:0] labels;
+    } claim_t;
+
+    claim_t      claims[$];
+    logic [MaxSubnets-1:0][1:0] word_claimed[NumNodes][longint];
+    int unsigned claims_checked;
+    int unsigned claims_skipped;
+    int unsigned diameter_value;
+    longint      worst_run;
+    longint      worst_settle;
+
+    string       scenario;
+    int unsigned seed;
+    bit          trace;
+    int          watch;
+
+    // HELPERS
+
+    function string node_text(int unsigned id);
+      sr_coords_t node;
+      string text;
+      node = node_coords(id);
+      text = $sformatf("router (%0d", node[0]);
+      for (int d = 1; d < int'(NumDims); d++) text = {text, $sformatf(",%0d", node[d])};
+      return {text, ")"};
+    endfunction
+
+    function string labels_text(logic [MaxSubnets-1:0][1:0] labels);
+      string text;
+      text = "";
+      for (int s = 0; s < int'(NumSubnets); s++) text = {text, $sformatf("%0d", labels[s])};
+      return text;
+    endfunction
+
+    function bit has_port(int unsigned id, int unsigned port);
+      return map.has_port(id, port);
+    endfunction
+
+    function int unsigned far_node(int unsigned id, int unsigned port);
+      return map.far_node(id, port);
+    endfunction
+
+    function int unsigned far_port(int unsigned port);
+      return map.far_port(port);
+    endfunction
+
+    function longint gen_of(sr_epoch_t epoch);
+      int delta;
+      delta = (int'(epoch) - int'(newest_epoch)) & 15;
+      if (delta >= 8) delta -= 16;
+      return newest_gen + delta;
+    endfunction
+
+    function bit used_labels_equal(logic [MaxSubnets-1:0][1:0] a, logic [MaxSubnets-1:0][1:0] b);
+      for (int s = 0; s < int'(NumSubnets); s++) if (a[s] != b[s]) return 0;
+      return 1;
+    endfunction
+
+    function logic [MaxSubnets-1:0][1:0] model_labels(sr_ref_label_map m, int unsigned id);
+      logic [MaxSubnets-1:0][1:0] labels;
+      labels = '0;
+      for (int s = 0; s < int'(NumSubnets); s++) labels[s] = m.label(id, s);
+      return labels;
+    endfunction
+
+    // A removing router is not named faulty by its own rule, so either its rule
+    // labels or faulty everywhere is taken for it
+    function bit labels_match(sr_ref_label_map m, int unsigned id, logic [MaxSubnets-1:0][1:0] seen);
+      logic [MaxSubnets-1:0][1:0] all_faulty;
+      if (used_labels_equal(seen, model_labels(m, id))) return 1;
+      if (!m.removal[id]) return 0;
+      all_faulty = '0;
+      for (int s = 0; s < int'(NumSubnets); s++) all_faulty[s] = LabelFaulty;
+      return used_labels_equal(seen, all_faulty);
+    endfunction
+
+    function view_t view_of(int unsigned id);
+      view_t view;
+      view = '0;
+      for (int p = 0; p < int'(NumNetPorts); p++) begin
+        view.link[p] = end_up[id][p];
+        view.named[p] = cmd[id].fault_override[p];
+      end
+      view.removal = cmd[id].removal;
+      return view;
+    endfunction
+
+    function void load_view(sr_ref_label_map m, int unsigned id, view_t view);
+      for (int p = 0; p < int'(NumNetPorts); p++) begin
+        m.set_end(id, p + 1, view.link[p]);
+        m.named[id * MaxNetPorts + p] = view.named[p];
+      end
+      m.removal[id] = view.removal;
+    endfunction
+
+    function void refresh_map();
+      for (int unsigned n = 0; n < NumNodes; n++) load_view(map, n, view_of(n));
+      map.compute_labels();
+    endfunction
+
+    // Routers joined by links that are up at both ends
+    function void components(output int unsigned comp[NumNodes]);
+      int unsigned next;
+      int unsigned todo[$];
+      foreach (comp[n]) comp[n] = '1;
+      next = 0;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (comp[n] != '1) continue;
+        comp[n] = next;
+        todo.push_back(n);
+        while (todo.size() > 0) begin
+          int unsigned id;
+          id = todo.pop_back();
+          for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+            int unsigned m;
+            if (!has_port(id, p) || !end_up[id][p-1]) continue;
+            m = far_node(id, p);
+            if (!end_up[m][far_port(p)-1] || comp[m] != '1) continue;
+            comp[m] = next;
+            todo.push_back(m);
+          end
+        end
+        next++;
+      end
+    endfunction
+
+    function bit alone(int unsigned id);
+      for (int p = 0; p < int'(NumNetPorts); p++) if (end_up[id][p]) return 0;
+      return 1;
+    endfunction
+
+    // EVENTS
+
+    function void schedule(longint at, event_kind_e kind, int unsigned node, int unsigned port,
+                                     int unsigned value);
+      event_t ev;
+      ev.at = at;
+      ev.kind = kind;
+      ev.node = node;
+      ev.port = port;
+      ev.value = value;
+      pending.push_back(ev);
+    endfunction
+
+    // Both ends of a link, the far end a number of cycles later
+    function void schedule_link(longint at, int unsigned node, int unsigned port, bit up, int unsigned skew,
+                                          bit far_first = 0);
+      int unsigned m;
+      m = far_node(node, port);
+      schedule(far_first ? at + skew : at, EventLink, node, port, up);
+      schedule(far_first ? at : at + skew, EventLink, m, far_port(port), up);
+    endfunction
+
+    // Down and up again at both ends, every end rising after its own fall and
+    // the two ends never more than the contract's skew apart
+    function void schedule_flap(longint at, int unsigned node, int unsigned port, int unsigned length);
+      int unsigned m;
+      longint near_down;
+      longint far_down;
+      longint near_up;
+      longint far_up;
+      m = far_node(node, port);
+      near_down = at;
+      far_down = at;
+      if (chance(50)) far_down += urange(0, MaxSkew);
+      else near_down += urange(0, MaxSkew);
+      near_up = near_down + length;
+      far_up = near_up + urange(0, 2 * MaxSkew) - MaxSkew;
+      if (far_up <= far_down) far_up = far_down + 1;
+      schedule(near_down, EventLink, node, port, 0);
+      schedule(far_down, EventLink, m, far_port(port), 0);
+      schedule(near_up, EventLink, node, port, 1);
+      schedule(far_up, EventLink, m, far_port(port), 1);
+    endfunction
+
+    function void schedule_node(longint at, int unsigned node, bit up);
+      for (int unsigned p = 1; p <= NumNetPorts; p++)
+        if (has_port(node, p)) schedule_link(at, node, p, up, urange(0, MaxSkew));
+    endfunction
+
+    function void set_end(int unsigned n, int unsigned p, bit up);
+      int unsigned m;
+      int unsigned q;
+      if (end_up[n][p-1] == up) return;
+      m = far_node(n, p);
+      q = far_port(p);
+      end_up[n][p-1] = up;
+      if (trace) $display("%0d %s port %0d link %s", cycle, node_text(n), p, up ? "up" : "down");
+      last_change = cycle;
+      if (!up) begin
+        // Words on the wire when the link dies can be lost
+        foreach (wire_q[n][p-1][i]) if (chance(50)) wire_q[n][p-1][i].lost = 1;
+        foreach (wire_q[m][q-1][i]) if (chance(50)) wire_q[m][q-1][i].lost = 1;
+        link_fall[n][p-1] = cycle;
+        link_fall[m][q-1] = cycle;
+        rx_fresh[n][p-1] = 0;
+      end else begin
+        // Nothing sent before the link went down arrives after it is back
+        foreach (wire_q[n][p-1][i]) if (wire_q[n][p-1][i].sent < link_fall[n][p-1]) wire_q[n][p-1][i].lost = 1;
+        foreach (wire_q[m][q-1][i]) if (wire_q[m][q-1][i].sent < link_fall[n][p-1]) wire_q[m][q-1][i].lost = 1;
+        end_rise[n][p-1] = cycle;
+        rx_fresh[n][p-1] = 0;
+      end
+    endfunction
+
+    task apply_events();
+      event_t keep[$];
+      foreach (pending[i]) begin
+        event_t ev;
+        ev = pending[i];
+        if (ev.at > cycle) begin
+          keep.push_back(ev);
+          continue;
+        end
+        case (ev.kind)
+          EventLink: set_end(ev.node, ev.port, ev.value[0]);
+          EventOverride: begin
+            cmd[ev.node].override_write = 1'b1;
+            if (cmd[ev.node].fault_override[NumNetPorts-1:0] != ev.value[NumNetPorts-1:0]) last_change = cycle;
+            cmd[ev.node].fault_override = '0;
+            cmd[ev.node].fault_override[NumNetPorts-1:0] = ev.value[NumNetPorts-1:0];
+          end
+          EventRemoval: begin
+            if (cmd[ev.node].removal != ev.value[0]) last_change = cycle;
+            cmd[ev.node].removal = ev.value[0];
+            if (ev.value[0]) begin
+              removal_started[ev.node] = cycle;
+              removal_epoch_gen[ev.node] = -1;
+              removal_cond_at[ev.node] = -1;
+              removal_done_at[ev.node] = -1;
+            end else begin
+              removal_started[ev.node] = -1;
+              removal_cleared[ev.node] = cycle;
+            end
+          end
+          EventReset: begin
+            rst_n[ev.node] = ev.value[0];
+            if (!ev.value[0]) begin
+              in_reset[ev.node] = 1;
+              forget_router(ev.node);
+            end else begin
+              in_reset[ev.node] = 0;
+              reset_end[ev.node] = cycle;
+            end
+          end
+          EventDrain: drain_hold[ev.node] = ev.value;
+          EventEmpty: empty_until[ev.node] = cycle + ev.value;
+          default: ;
+        endcase
+      end
+      pending = keep;
+    endtask
+
+    function void forget_router(int unsigned n);
+      ran[n] = 0;
+      first_run[n] = -1;
+      labeling_seen[n] = 0;
+      ec_known[n] = 0;
+      run_epochs[n].delete();
+      pop_wait[n] = 0;
+      target_gen[n] = -1;
+      removal_done_prev[n] = 0;
+      runs[n] = 0;
+      run_pulses[n] = 0;
+      cmd[n] = '0;
+      removal_started[n] = -1;
+    endfunction
+
+    // DRIVE ONE CYCLE
+
+    task deliver();
+      for (int unsigned n = 0; n < NumNodes; n++)
+        for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+          sr_sideband_t in_word;
+          in_word = '{valid: 1'b0, word: rx_word[n][p-1]};
+          if (has_port(n, p)) begin
+            int unsigned m;
+            int unsigned q;
+            m = far_node(n, p);
+            q = far_port(p);
+            while (wire_q[m][q-1].size() > 0 && wire_q[m][q-1][0].due <= cycle) begin
+              wire_word_t w;
+              w = wire_q[m][q-1].pop_front();
+              if (w.lost || !end_up[n][p-1] || w.due != cycle) continue;
+              in_word = '{valid: 1'b1, word: w.word};
+              rx_word[n][p-1] = w.word;
+              rx_fresh[n][p-1] = 1;
+              rx_at[n][p-1] = cycle;
+            end
+          end
+          sb_in[n][p-1] = in_word;
+        end
+    endtask
+
+    task drive_ports();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        link_up[n] = '0;
+        for (int p = 0; p < int'(NumNetPorts); p++) link_up[n][p] = end_up[n][p];
+
+        // Drain bit from the first cycle out of idle, as an old-epoch head would
+        drain[n] = '0;
+        if (drain_hold[n] > 0 && ran[n] && epoch_state[n].phase != EpochIdle && drain_until[n] < 0) begin
+          drain_until[n] = cycle + drain_hold[n];
+          drain_set_at[n] = cycle;
+          drain_hold[n] = 0;
+          $display("%s: %s holds a drain bit from cycle %0d to %0d", test_name, node_text(n), cycle, drain_until[n]);
+        end
+        if (drain_until[n] >= cycle) drain[n][1 + (n % NumNetPorts)][n % NumVcs] = 1'b1;
+
+        empty[n] = '1;
+        if (empty_until[n] >= cycle) empty[n][n % NumPorts] = 1'b0;
+      end
+    endtask
+
+    // Software pops the epoch-change records as it would read them over APB
+    task drive_pops();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        cmd[n].record_pop = 1'b0;
+        if (!records_quiet[n] || in_reset[n]) continue;
+        if (pop_wait[n]) begin
+          pop_wait[n] = 0;
+          continue;
+        end
+        if (status[n].record_valid && chance(25) && cycle - last_run[n] > 3) begin
+          sr_record_t r;
+          r = status[n].record;
+          check_soft(r.kind == RecordEpochChange && r.port == '0 && r.vc == '0 && r.src == '0 && r.dst == '0 && r.tag == '0,
+                     "record fields", $sformatf("%s: front record kind %0d port %0d vc %0d src %h dst %h tag %h, expected an epoch-change record",
+                                                node_text(n), r.kind, r.port, r.vc, r.src, r.dst, r.tag));
+          if (run_epochs[n].size() == 0) begin
+            check_soft(0, "record without run", $sformatf("%s: record of epoch %0d in the queue with no epoch run left to report",
+                                                           node_text(n), r.epoch));
+          end else begin
+            sr_epoch_t expected;
+            expected = run_epochs[n].pop_front();
+            check_soft(r.epoch == expected, "record epoch", $sformatf("%s: epoch-change record for epoch %0d, expected %0d",
+                                                                      node_text(n), r.epoch, expected));
+          end
+          cmd[n].record_pop = 1'b1;
+          pop_wait[n] = 1;
+        end
+      end
+    endtask
+
+    // CHECKS EVERY CYCLE
+
+    task track_epoch(int unsigned n);
+      sr_epoch_state_t now;
+      sr_epoch_state_t was;
+      bit has_epoch;
+      now = epoch_state[n];
+      was = state_prev[n];
+      if (trace && now != was)
+        $display("%0d %s phase %0d active %0d target %0d route %0d", cycle, node_text(n), now.phase, now.active, now.target,
+                 now.route);
+      has_epoch = ran[n] || labeling_seen[n] || now.phase != EpochIdle;
+      if (!has_epoch) return;
+      if (now.phase != EpochIdle) labeling_seen[n] = 1;
+
+      if (!gen_valid) begin
+        gen_valid = 1;
+        newest_gen = 0;
+        newest_epoch = now.target;
+      end
+      if (ref_epoch_newer(now.target, newest_epoch)) begin
+        newest_gen = gen_of(now.target);
+        newest_epoch = now.target;
+      end
+
+      // Entry into a target epoch
+      if (target_gen[n] < 0 || gen_of(now.target) != target_gen[n]) begin
+        longint g;
+        g = gen_of(now.target);
+        if (target_gen[n] >= 0 && ran[n])
+          check_soft(g > target_gen[n], "epoch backward", $sformatf("%s: target went from epoch %0d to %0d",
+                                                                   node_text(n), was.target, now.target));
+        target_gen[n] = g;
+        entry_at[n][g] = cycle;
+        entry_view[n][g] = view_prev[n];
+        last_start[n] = cycle;
+        if (!gen_impure.exists(g)) gen_impure[g] = 0;
+      end
+      if (view_now[n] != entry_view[n][target_gen[n]] && now.phase != EpochIdle) gen_impure[target_gen[n]] = 1;
+    endtask
+
+    task check_router(int unsigned n);
+      sr_epoch_state_t now;
+      sr_epoch_state_t was;
+      logic ec;
+      bit run_now;
+      bit ran_before;
+      now = epoch_state[n];
+      was = state_prev[n];
+      ec = epoch_change[n];
+
+      if (in_reset[n]) begin
+        for (int p = 0; p < int'(NumNetPorts); p++)
+          check_soft(!sb_out[n][p].valid, "sideband in reset", $sformatf("%s: sideband valid on port %0d in reset", node_text(n), p + 1));
+        return;
+      end
+
+      // A run: draining before, idle now with the target made active
+      ran_before = ran[n];
+      if (status[n].epoch_run) begin
+        run_pulses[n]++;
+        last_pulse[n] = cycle;
+      end
+      if (pulse_due[n] == cycle) begin
+        check_soft(last_pulse[n] >= cycle - 2, "run pulse", $sformatf("%s: no epoch_run pulse within a cycle of the run", node_text(n)));
+        pulse_due[n] = -1;
+      end
+      if (ran[n]) run_now = was.phase == EpochDraining && now.phase == EpochIdle;
+      else run_now = (labeling_seen[n] && was.phase != EpochIdle && now.phase == EpochIdle) || status[n].epoch_run;
+      if (run_now) begin
+        check_soft(was.phase == EpochDraining || !ran[n], "run from labeling",
+                   $sformatf("%s: left phase %0d for idle without draining", node_text(n), was.phase));
+        if (ran[n]) begin
+          check_soft(now.active == was.target, "run epoch", $sformatf("%s: ran epoch %0d, target was %0d", node_text(n),
+                                                                         now.active, was.target));
+          check_soft(ref_epoch_newer(now.active, was.active), "active backward",
+                     $sformatf("%s: active epoch went from %0d to %0d", node_text(n), was.active, now.active));
+        end
+        check_soft(!drain_prev[n], "run while draining", $sformatf("%s: ran epoch %0d while a drain bit was set in the cycle before",
+                                                                     node_text(n), now.active));
+        if (!ran[n]) begin
+          ran[n] = 1;
+          first_run[n] = cycle;
+        end
+        last_run[n] = cycle;
+        runs[n]++;
+        pulse_due[n] = cycle + 1;
+        if (now.phase == EpochIdle) run_epochs[n].push_back(now.active);
+        else run_epochs[n].push_back(was.target);
+      end else if (ran[n]) begin
+        check_soft(now.active == was.active, "active changed", $sformatf("%s: active epoch changed from %0d to %0d outside a run",
+                                                                            node_text(n), was.active, now.active));
+      end
+
+      if (!ran[n]) begin
+        check_soft(!inject_enable[n], "inject before run", $sformatf("%s: local input enabled before the router ran an epoch", node_text(n)));
+      end else begin
+        // Phase invariants
+        case (now.phase)
+          EpochIdle:
+            check_soft(now.active == now.target && now.route == now.active, "idle epochs",
+                       $sformatf("%s: idle with active %0d target %0d route %0d", node_text(n), now.active, now.target, now.route));
+          EpochLabeling:
+            check_soft(ref_epoch_newer(now.target, now.active) && now.route == now.active, "labeling epochs",
+                       $sformatf("%s: labeling with active %0d target %0d route %0d", node_text(n), now.active, now.target, now.route));
+          EpochDraining:
+            check_soft(ref_epoch_newer(now.target, now.active) && now.route == now.target, "draining epochs",
+                       $sformatf("%s: draining with active %0d target %0d route %0d", node_text(n), now.active, now.target, now.route));
+          default: check_soft(0, "phase value", $sformatf("%s: phase %0d", node_text(n), now.phase));
+        endcase
+        if (was.phase == EpochDraining && now.phase == EpochDraining)
+          check_soft(drain_prev[n], "late run", $sformatf("%s: still draining epoch %0d in the cycle after no drain bit was set",
+                                                          node_text(n), now.target));
+        if (was.phase == EpochLabeling && now.phase == EpochDraining) declare(n);
+      end
+
+      // Epoch-change indication
+      if (ran_before && was.phase != EpochIdle)
+        check_soft(ec, "indication not raised", $sformatf("%s: epoch_change_o low in the cycle after phase %0d", node_text(n), was.phase));
+      if (ec_known[n] && ec_prev[n] && !ec) begin
+        check_soft(was.phase == EpochIdle, "indication fell early",
+                   $sformatf("%s: epoch_change_o fell while not idle", node_text(n)));
+        check_spread(n);
+      end
+      if (ec_known[n] && !ec_prev[n] && ec)
+        check_soft(was.phase != EpochIdle || now.phase != EpochIdle, "indication rose in idle",
+                   $sformatf("%s: epoch_change_o rose in idle", node_text(n)));
+      if (ran[n]) ec_known[n] = 1;
+      check_soft(!ec || ordered_hold[n], "ordered hold", $sformatf("%s: ordered_hold low while epoch_change_o is high", node_text(n)));
+      check_soft(!inject_enable[n] || !cmd[n].removal || removal_started[n] == cycle, "inject during removal",
+                 $sformatf("%s: local input enabled while the removal command is set", node_text(n)));
+
+      // Status mirrors
+      check_soft(status[n].epoch == now && status[n].epoch_change == ec, "status epoch",
+                 $sformatf("%s: status epoch %h change %0d, epoch_o %h epoch_change_o %0d", node_text(n), status[n].epoch,
+                           status[n].epoch_change, now, ec));
+      check_soft(!status[n].record_drop || !records_quiet[n], "record dropped",
+                 $sformatf("%s: a record was dropped in a quiet router", node_text(n)));
+
+      // Active labels change only when an epoch is run
+      if (ran[n] && active_label[n] != label_prev[n])
+        check_soft(last_run[n] >= cycle - 1, "label outside run", $sformatf("%s: active labels changed from %s to %s outside a run",
+                                                                             node_text(n), labels_text(label_prev[n]),
+                                                                             labels_text(active_label[n])));
+      if (ran[n] && last_run[n] == cycle - 1) add_claim(ClaimRun, n, gen_of(now.active), active_label[n]);
+
+      // Ports in use only while up and after a word
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        if (!port_up[n][p]) continue;
+        check_soft(end_up[n][p-1], "port up while down", $sformatf("%s: port %0d in use while its link is down", node_text(n), p));
+        check_soft(rx_fresh[n][p-1], "port up without word",
+                   $sformatf("%s: port %0d in use before a word arrived since the link came up", node_text(n), p));
+      end
+
+      check_words(n);
+      check_removal(n);
+    endtask
+
+    // A falling indication means every router out to the diameter runs this
+    // router's epoch or a newer one
+    task check_spread(int unsigned n);
+      int unsigned comp[NumNodes];
+      longint g;
+      components(comp);
+      g = gen_of(epoch_state[n].active);
+      for (int unsigned m = 0; m < NumNodes; m++) begin
+        if (comp[m] != comp[n] || m == n) continue;
+        check_soft(ran[m] && gen_of(epoch_state[m].active) >= g, "indication fell before spread",
+                   $sformatf("%s: epoch_change_o fell while %s runs epoch %0d, not yet %0d", node_text(n), node_text(m),
+                             epoch_state[m].active, epoch_state[n].active));
+      end
+    endtask
+
+    task check_words(int unsigned n);
+      sr_epoch_state_t now;
+      sr_epoch_state_t was;
+      now = epoch_state[n];
+      was = state_prev[n];
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        sr_sb_word_t w;
+        if (!has_port(n, p) || !end_up[n][p-1]) continue;
+        if (!sb_out[n][p-1].valid) begin
+          longint since;
+          since = tx_at[n][p-1];
+          if (end_rise[n][p-1] > since) since = end_rise[n][p-1];
+          if (first_run[n] > since) since = first_run[n];
+          if (ran[n] && cycle - since > Refresh)
+            check_soft(0, "refresh", $sformatf("%s: no word on port %0d for %0d cycles", node_text(n), p, cycle - since));
+          continue;
+        end
+        w = sb_out[n][p-1].word;
+        if (watch == int'(n)) $display("%0d %s sends on port %0d: %s", cycle, node_text(n), p, word_text(w));
+        tx_at[n][p-1] = cycle;
+        adv_word[n] = w;
+        adv_at[n] = cycle;
+        check_soft(w.reserved == '0, "reserved bits", $sformatf("%s: reserved word bits %b", node_text(n), w.reserved));
+        if (!ran[n]) continue;
+        if (now.phase != EpochIdle && was.phase != EpochIdle) begin
+          check_soft(w.settled == '0, "settled outside idle", $sformatf("%s: word with settled %0d while phase %0d", node_text(n),
+                                                                        w.settled, now.phase));
+          check_soft(w.epoch == now.target || w.epoch == was.target, "word epoch",
+                     $sformatf("%s: word of epoch %0d while labeling epoch %0d", node_text(n), w.epoch, now.target));
+        end
+        if (now.phase == EpochIdle && was.phase == EpochIdle)
+          check_soft(w.epoch == now.active, "word epoch", $sformatf("%s: word of epoch %0d while idle in epoch %0d", node_text(n),
+                                                                   w.epoch, now.active));
+        check_soft(w.settled <= diameter_value, "settled cap", $sformatf("%s: settled %0d over the diameter", node_text(n), w.settled));
+        begin
+          longint g;
+          g = gen_of(w.epoch);
+          if (gen_declared.exists(g) && gen_declared[g] < cycle &&
+              (!word_claimed[n].exists(g) || word_claimed[n][g] != w.label)) begin
+            word_claimed[n][g] = w.label;
+            add_claim(ClaimWord, n, g, w.label);
+          end
+        end
+      end
+    endtask
+
+    function void add_claim(claim_kind_e kind, int unsigned n, longint g, logic [MaxSubnets-1:0][1:0] labels);
+      claim_t c;
+      c.kind = kind;
+      c.node = n;
+      c.gen = g;
+      c.at = cycle;
+      c.labels = labels;
+      claims.push_back(c);
+    endfunction
+
+    // Labels declared stable are the last ones the router advertised for the epoch
+    function void declare(int unsigned n);
+      longint g;
+      g = gen_of(epoch_state[n].target);
+      if (!gen_declared.exists(g)) gen_declared[g] = cycle;
+      if (adv_at[n] < 0 || adv_word[n].epoch != epoch_state[n].target) return;
+      add_claim(ClaimDeclared, n, g, adv_word[n].label);
+    endfunction
+
+    // Removal completes after the epoch, the neighbors' settled words and a
+    // quiet stretch, in that order
+    task check_removal(int unsigned n);
+      bit done;
+      done = status[n].removal_done;
+      if (removal_started[n] < 0) begin
+        if (done && cycle - removal_cleared[n] > 2)
+          check_soft(0, "removal done after clear", $sformatf("%s: removal_done still high after the command was cleared", node_text(n)));
+        if (!removal_done_prev[n] && done && cycle - removal_cleared[n] > 2)
+          check_soft(0, "removal done without command", $sformatf("%s: removal_done rose with no removal command", node_text(n)));
+        removal_done_prev[n] = done;
+        return;
+      end
+
+      if (removal_epoch_gen[n] < 0 && epoch_state[n].phase != EpochIdle && last_start[n] > removal_started[n])
+        removal_epoch_gen[n] = target_gen[n];
+      if (removal_cond_at[n] < 0 && removal_epoch_gen[n] >= 0 && ran[n] &&
+          gen_of(epoch_state[n].active) >= removal_epoch_gen[n] && epoch_state[n].phase == EpochIdle) begin
+        bit all;
+        all = 1;
+        for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+          if (!has_port(n, p) || !end_up[n][p-1]) continue;
+          if (!rx_fresh[n][p-1] || gen_of(rx_word[n][p-1].epoch) < removal_epoch_gen[n] || rx_word[n][p-1].settled == 0) all = 0;
+        end
+        if (all) begin
+          removal_cond_at[n] = cycle;
+          $display("%s: %s removal conditions met at cycle %0d", test_name, node_text(n), cycle);
+        end
+      end
+      if (empty[n] != '1) empty_since[n] = cycle + 1;
+
+      if (done && !removal_done_prev[n]) begin
+        removal_done_at[n] = cycle;
+        $display("%s: %s removal_done at cycle %0d", test_name, node_text(n), cycle);
+        check_soft(removal_cond_at[n] >= 0, "removal done early",
+                   $sformatf("%s: removal_done before the epoch was run and every neighbor showed it settled", node_text(n)));
+        check_soft(cycle - empty_since[n] >= RemovalQuiet, "removal done before quiet",
+                   $sformatf("%s: removal_done %0d cycles after the ports went empty, %0d required", node_text(n),
+                             cycle - empty_since[n], RemovalQuiet));
+      end
+      if (!done && removal_cond_at[n] >= 0) begin
+        longint due;
+        due = removal_cond_at[n] > empty_since[n] ? removal_cond_at[n] : empty_since[n];
+        check_soft(cycle - due <= RemovalQuiet + 4, "removal done late",
+                   $sformatf("%s: removal_done still low %0d cycles after the conditions held and the ports were empty",
+                             node_text(n), cycle - due));
+      end
+      if (removal_done_prev[n] && !done)
+        check_soft(0, "removal done fell", $sformatf("%s: removal_done fell while the command is set", node_text(n)));
+      removal_done_prev[n] = done;
+    endtask
+
+    // ONE CYCLE
+
+    task step();
+      @(negedge clk_i);
+      tick();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        cmd[n].override_write = 1'b0;
+        view_prev[n] = view_now[n];
+      end
+      apply_events();
+      deliver();
+      drive_ports();
+      drive_pops();
+      drive_records();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        view_now[n] = view_of(n);
+        if (view_now[n] != view_prev[n]) view_change_at[n] = cycle;
+      end
+      #1;
+      for (int unsigned n = 0; n < NumNodes; n++) if (!in_reset[n]) track_epoch(n);
+      for (int unsigned n = 0; n < NumNodes; n++) check_router(n);
+      check_records();
+
+      // Words on the pins go onto the wire
+      for (int unsigned n = 0; n < NumNodes; n++)
+        for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+          wire_word_t w;
+          if (!has_port(n, p) || !end_up[n][p-1] || !sb_out[n][p-1].valid) continue;
+          w.word = sb_out[n][p-1].word;
+          w.sent = cycle;
+          w.due = cycle + Latency;
+          w.lost = 0;
+          wire_q[n][p-1].push_back(w);
+        end
+
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        state_prev[n] = epoch_state[n];
+        ec_prev[n] = epoch_change[n];
+        label_prev[n] = active_label[n];
+        drain_prev[n] = |drain[n];
+        if (drain_until[n] >= 0 && drain_until[n] < cycle) drain_until[n] = -1;
+      end
+    endtask
+
+    // DEBUG
+
+    function string word_text(sr_sb_word_t w);
+      return $sformatf("e%0d lab %s st %0d set %0d rm %0d", w.epoch, labels_text(w.label), w.stability, w.settled, w.removal);
+    endfunction
+
+    function void dump_state();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        string line;
+        line = $sformatf("%s phase %0d act %0d tgt %0d route %0d ec %0d inj %0d ran %0d | sent %s @%0d |", node_text(n),
+                         epoch_state[n].phase, epoch_state[n].active, epoch_state[n].target, epoch_state[n].route,
+                         epoch_change[n], inject_enable[n], ran[n], word_text(adv_word[n]), adv_at[n]);
+        for (int unsigned p = 1; p <= NumNetPorts; p++)
+          if (has_port(n, p))
+            line = {line, $sformatf(" p%0d%s %s @%0d", p, end_up[n][p-1] ? "" : "(down)", word_text(rx_word[n][p-1]), rx_at[n][p-1])};
+        $display("%s", line);
+      end
+    endfunction
+
+    // CONVERGENCE
+
+    function bit converged(output string why);
+      int unsigned comp[NumNodes];
+      int          comp_epoch[int unsigned];
+      longint      comp_change[int unsigned];
+      why = "";
+      if (pending.size() > 0) begin
+        why = "events pending";
+        return 0;
+      end
+      components(comp);
+
+      // Every router of a part of the mesh where a view changed runs an epoch started after that
+      for (int unsigned n = 0; n < NumNodes; n++)
+        if (!comp_change.exists(comp[n]) || comp_change[comp[n]] < view_change_at[n]) comp_change[comp[n]] = view_change_at[n];
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (!in_reset[n] && ran[n] && last_run[n] <= comp_change[comp[n]]) begin
+          why = $sformatf("%s has run no epoch since the change at cycle %0d", node_text(n), comp_change[comp[n]]);
+          return 0;
+        end
+        if (in_reset[n] || !ran[n] || epoch_state[n].phase != EpochIdle) begin
+          why = $sformatf("%s phase %0d ran %0d", node_text(n), epoch_state[n].phase, ran[n]);
+          return 0;
+        end
+        if (!comp_epoch.exists(comp[n])) comp_epoch[comp[n]] = int'(epoch_state[n].active);
+        else if (comp_epoch[comp[n]] != int'(epoch_state[n].active)) begin
+          why = $sformatf("%s runs epoch %0d, its neighbors %0d", node_text(n), epoch_state[n].active, comp_epoch[comp[n]]);
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    function bit settled_all();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (epoch_change[n]) return 0;
+        if (!alone(n) && (adv_at[n] < 0 || adv_word[n].settled != diameter_value)) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Waits until every router runs the newest epoch of its part of the mesh and
+    // the indications fall, then compares the whole state with the model
+    task settle(string what, longint bound);
+      string why;
+      longint since;
+      longint run_at;
+      sr_epoch_state_t held[NumNodes];
+      while (pending.size() > 0) step();
+      since = last_change;
+      forever begin
+        if (converged(why)) break;
+        if (cycle - since > bound) dump_state();
+        if (cycle - since > bound) fail($sformatf("%s: not every router runs one epoch %0d cycles after the last change (%s)",
+                                                  what, cycle - since, why));
+        step();
+      end
+      run_at = cycle - since;
+      check(run_at <= bound, $sformatf("%s: new epoch run after %0d cycles, bound %0d", what, run_at, bound));
+      if (run_at > worst_run) worst_run = run_at;
+      forever begin
+        if (settled_all()) break;
+        if (cycle - since > bound + RunBound) dump_state();
+        if (cycle - since > bound + RunBound) fail($sformatf("%s: epoch_change_o still high %0d cycles after the last change",
+                                                              what, cycle - since));
+        step();
+        if (!converged(why)) fail($sformatf("%s: a new epoch started with the fault map unchanged (%s)", what, why));
+      end
+      if (cycle - since > worst_settle) worst_settle = cycle - since;
+      $display("%s: %s: every router ran the epoch %0d cycles after the last change, indications fell after %0d", test_name,
+               what, run_at, cycle - since);
+
+      // Quiet stretch: no new epoch, refreshes keep coming
+      for (int unsigned n = 0; n < NumNodes; n++) held[n] = epoch_state[n];
+      repeat (2 * Refresh + 2 * Latency) begin
+        step();
+        for (int unsigned n = 0; n < NumNodes; n++)
+          check_soft(epoch_state[n] == held[n], "epoch in quiet", $sformatf("%s: %s: epoch state changed with the fault map unchanged",
+                                                                             what, node_text(n)));
+      end
+      final_checks(what);
+      judge_claims(what);
+    endtask
+
+    task final_checks(string what);
+      int unsigned comp[NumNodes];
+      refresh_map();
+      components(comp);
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        sr_sb_word_t expect_word;
+        sr_epoch_t   active;
+        expect_word = map.word(n);
+        active = epoch_state[n].active;
+        check(labels_match(map, n, active_label[n]),
+              $sformatf("%s: %s active labels %s, model %s", what, node_text(n), labels_text(active_label[n]),
+                        labels_text(model_labels(map, n))));
+        check(status[n].label == active_label[n], $sformatf("%s: %s status labels differ from the active labels", what, node_text(n)));
+        check(!epoch_change[n] && !ordered_hold[n], $sformatf("%s: %s indication %0d ordered hold %0d after settling", what,
+                                                              node_text(n), epoch_change[n], ordered_hold[n]));
+        check(inject_enable[n] == !cmd[n].removal, $sformatf("%s: %s inject_enable %0d with removal command %0d", what, node_text(n),
+                                                             inject_enable[n], cmd[n].removal));
+        check(own_word[n].epoch == active && labels_match(map, n, own_word[n].label) && own_word[n].removal == cmd[n].removal,
+              $sformatf("%s: %s own word epoch %0d labels %s removal %0d", what, node_text(n), own_word[n].epoch,
+                        labels_text(own_word[n].label), own_word[n].removal));
+        for (int s = 0; s < int'(NumSubnets); s++)
+          check(own_word[n].usable[s] == expect_word.usable[s], $sformatf("%s: %s own usable[%0d] %b, model %b", what, node_text(n), s,
+                                                                            own_word[n].usable[s], expect_word.usable[s]));
+        check(own_word[n].alive == expect_word.alive, $sformatf("%s: %s own alive %b, model %b", what, node_text(n),
+                                                                own_word[n].alive, expect_word.alive));
+        if (!alone(n)) begin
+          sr_sb_word_t w;
+          w = adv_word[n];
+          check(w.epoch == active && labels_match(map, n, w.label) && w.alive == expect_word.alive && w.removal == cmd[n].removal &&
+                w.settled == diameter_value,
+                $sformatf("%s: %s advertises epoch %0d labels %s alive %b removal %0d settled %0d, expected %0d %s %b %0d %0d", what,
+                          node_text(n), w.epoch, labels_text(w.label), w.alive, w.removal, w.settled, active,
+                          labels_text(model_labels(map, n)), expect_word.alive, cmd[n].removal, diameter_value));
+          for (int s = 0; s < int'(NumSubnets); s++)
+            check(w.usable[s] == expect_word.usable[s], $sformatf("%s: %s advertises usable[%0d] %b, model %b", what, node_text(n), s,
+                                                                  w.usable[s], expect_word.usable[s]));
+        end
+        for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+          int unsigned m;
+          sr_sb_word_t kept;
+          sr_sb_word_t far_word;
+          if (!has_port(n, p)) continue;
+          m = far_node(n, p);
+          if (!end_up[n][p-1] || !end_up[m][far_port(p)-1]) continue;
+          check(port_up[n][p] == 1'b1, $sformatf("%s: %s port %0d not in use with the link up", what, node_text(n), p));
+          kept = kept_word[n][p-1];
+          far_word = map.word(m);
+          check(kept.epoch == epoch_state[m].active && labels_match(map, m, kept.label) && kept.alive == far_word.alive &&
+                kept.removal == cmd[m].removal,
+                $sformatf("%s: %s kept word on port %0d: epoch %0d labels %s alive %b removal %0d, neighbor %0d %s %b %0d", what,
+                          node_text(n), p, kept.epoch, labels_text(kept.label), kept.alive, kept.removal, epoch_state[m].active,
+                          labels_text(model_labels(map, m)), far_word.alive, cmd[m].removal));
+          for (int s = 0; s < int'(NumSubnets); s++)
+            check(kept.usable[s] == far_word.usable[s], $sformatf("%s: %s kept usable[%0d] on port %0d %b, model %b", what,
+                                                                  node_text(n), s, p, kept.usable[s], far_word.usable[s]));
+        end
+        check(run_pulses[n] == runs[n], $sformatf("%s: %s ran %0d epochs, %0d epoch_run pulses", what, node_text(n), runs[n],
+                                                  run_pulses[n]));
+        if (records_quiet[n]) begin
+          check(int'(status[n].record_count) == run_epochs[n].size(),
+                $sformatf("%s: %s record count %0d, %0d epoch runs not yet popped", what, node_text(n), status[n].record_count,
+                          run_epochs[n].size()));
+        end
+      end
+    endtask
+
+    // Declared, run and advertised labels of earlier epochs against the fixpoint
+    // of the fault map each router saw when it started that epoch
+    task judge_claims(string what);
+      sr_ref_label_map models[longint];
+      bit              usable_gen[longint];
+      foreach (claims[i]) begin
+        claim_t c;
+        longint g;
+        c = claims[i];
+        g = c.gen;
+        if (!usable_gen.exists(g)) begin
+          bit ok;
+          ok = gen_impure.exists(g) && !gen_impure[g];
+          if (ok) begin
+            sr_ref_label_map m;
+            m = new(NumDims, Extent);
+            for (int unsigned n = 0; n < NumNodes; n++) begin
+              if (entry_at[n].exists(g)) load_view(m, n, entry_view[n][g]);
+              else if (alone(n)) load_view(m, n, view_now[n]);
+              else ok = 0;
+            end
+            m.compute_labels();
+            models[g] = m;
+          end
+          usable_gen[g] = ok;
+        end
+        if (!usable_gen[g]) begin
+          claims_skipped++;
+          continue;
+        end
+        claims_checked++;
+        check_soft(labels_match(models[g], c.node, c.labels), "labels against fixpoint",
+                   $sformatf("%s: %s %s labels %s at cycle %0d for epoch generation %0d, fixpoint %s", what, node_text(c.node),
+                             c.kind == ClaimDeclared ? "declared stable" : c.kind == ClaimRun ? "ran" : "advertised after stability",
+                             labels_text(c.labels), c.at, g, labels_text(model_labels(models[g], c.node))));
+      end
+      claims.delete();
+    endtask
+
+    // RECORD QUEUE SCENARIO
+
+    typedef struct {
+      int unsigned node;
+      bit          is_out;
+      int unsigned port;
+      sr_record_t  record;
+    } offer_t;
+
+    offer_t      offers[$];          // not yet offered on the pins
+    bit          offer_busy[NumNodes][2][NumPorts];
+    offer_t      offer_now[NumNodes][2][NumPorts];
+    longint      offer_since[NumNodes][2][NumPorts];
+    sr_record_t  queue_model[$];
+    sr_record_t  expect_push[$];     // taken and due to enter
+    int unsigned expect_drops;
+    int unsigned seen_drops;
+    int unsigned record_node;
+    int unsigned taken_total;
+    bit          record_test;
+    bit          pop_now;
+    longint      last_queue_event;
+    int unsigned epoch_pushes;
+
+    function sr_record_t random_record(int unsigned port, bit is_out);
+      sr_record_t r;
+      r.kind = is_out ? (chance(50) ? RecordCut : RecordUnconfirmed) : (chance(50) ? RecordRouteFail : RecordTruncation);
+      r.port = sr_port_t'(port);
+      r.vc = 2'($urandom);
+      r.epoch = epoch_state[record_node].active;
+      r.tag = 16'($urandom);
+      r.src = node_coords(urange(0, NumNodes - 1));
+      r.dst = node_coords(urange(0, NumNodes - 1));
+      return r;
+    endfunction
+
+    function void offer(bit is_out, int unsigned port);
+      offer_t o;
+      o.node = record_node;
+      o.is_out = is_out;
+      o.port = port;
+      o.record = random_record(is_out ? port + 1 : port, is_out);
+      offers.push_back(o);
+    endfunction
+
+    task drive_records();
+      offer_t keep[$];
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        in_record[n] = '0;
+        out_record[n] = '0;
+      end
+      if (!record_test) return;
+      foreach (offers[i]) begin
+        offer_t o;
+        o = offers[i];
+        if (offer_busy[o.node][o.is_out][o.port]) begin
+          keep.push_back(o);
+          continue;
+        end
+        o.record.epoch = epoch_state[o.node].active;
+        offer_busy[o.node][o.is_out][o.port] = 1;
+        offer_now[o.node][o.is_out][o.port] = o;
+        offer_since[o.node][o.is_out][o.port] = cycle;
+      end
+      offers = keep;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (offer_busy[record_node][0][p]) in_record[record_node][p] = '{valid: 1'b1, record: offer_now[record_node][0][p].record};
+        if (p < NumNetPorts && offer_busy[record_node][1][p])
+          out_record[record_node][p] = '{valid: 1'b1, record: offer_now[record_node][1][p].record};
+      end
+      cmd[record_node].record_pop = pop_now;
+    endtask
+
+    // Handshakes are taken from the pins, and the queue model follows the push and
+    // drop pulses, because the order of records offered together is free
+    task check_records();
+      int unsigned taken;
+      int unsigned n;
+      if (!record_test) return;
+      n = record_node;
+      taken = 0;
+      for (int unsigned p = 0; p < NumPorts; p++)
+        for (int is_out = 0; is_out < 2; is_out++) begin
+          bit ready;
+          if (is_out && p >= NumNetPorts) continue;
+          if (!offer_busy[n][is_out][p]) continue;
+          ready = is_out ? out_ready[n][p] : in_ready[n][p];
+          if (!ready) begin
+            check_soft(cycle - offer_since[n][is_out][p] < 64, "record starved",
+                       $sformatf("%s %s port %0d record offered for %0d cycles", node_text(n), is_out ? "output" : "input", p,
+                                 cycle - offer_since[n][is_out][p]));
+            continue;
+          end
+          taken++;
+          taken_total++;
+          expect_push.push_back(offer_now[n][is_out][p].record);
+          offer_busy[n][is_out][p] = 0;
+          last_queue_event = cycle;
+        end
+      check_soft(taken <= 1, "records per cycle", $sformatf("%s took %0d records in one cycle", node_text(n), taken));
+      if (trace && (taken > 0 || status[n].record_push || status[n].record_drop || cmd[n].record_pop))
+        $display("%0d queue: taken %0d push %0d drop %0d kind %0d port %0d pop %0d count %0d model %0d phase %0d", cycle, taken,
+                 status[n].record_push, status[n].record_drop, status[n].event_kind, status[n].event_port, cmd[n].record_pop,
+                 status[n].record_count, queue_model.size(), epoch_state[n].phase);
+
+      if (status[n].record_push) begin
+        sr_record_t r;
+        int found;
+        found = -1;
+        last_queue_event = cycle;
+        if (status[n].event_kind == RecordEpochChange) begin
+          check_soft(last_run[n] >= cycle - 2 || epoch_state[n].phase == EpochDraining, "epoch record without run",
+                     $sformatf("%s: epoch-change record pushed with no run", node_text(n)));
+          r = '0;
+          r.kind = RecordEpochChange;
+          r.epoch = (epoch_state[n].phase == EpochDraining) ? epoch_state[n].target : epoch_state[n].active;
+          queue_model.push_back(r);
+          epoch_pushes++;
+        end else begin
+          foreach (expect_push[i]) if (expect_push[i].kind == status[n].event_kind && expect_push[i].port == status[n].event_port) begin
+            found = i;
+            break;
+          end
+          check_soft(found >= 0, "push without record", $sformatf("%s: push of kind %0d port %0d that no port offered", node_text(n),
+                                                                  status[n].event_kind, status[n].event_port));
+          if (found >= 0) begin
+            queue_model.push_back(expect_push[found]);
+            expect_push.delete(found);
+          end
+        end
+      end
+      if (status[n].record_drop) begin
+        int found;
+        found = -1;
+        seen_drops++;
+        last_queue_event = cycle;
+        foreach (expect_push[i]) if (expect_push[i].port == status[n].event_port && expect_push[i].kind == status[n].event_kind) begin
+          found = i;
+          break;
+        end
+        check_soft(found >= 0, "drop without record", $sformatf("%s: drop of kind %0d port %0d that no port offered", node_text(n),
+                                                                status[n].event_kind, status[n].event_port));
+        check_soft(queue_model.size() == Depth, "drop with room", $sformatf("%s: record dropped with %0d of %0d entries in the model",
+                                                                            node_text(n), queue_model.size(), Depth));
+        if (found >= 0) expect_push.delete(found);
+      end
+      check_soft(!(status[n].record_push && status[n].record_drop), "push and drop",
+                 $sformatf("%s: push and drop pulses in one cycle", node_text(n)));
+      check_soft(expect_push.size() <= 1, "record taken without event",
+                 $sformatf("%s: %0d taken records with no push or drop pulse", node_text(n), expect_push.size()));
+    endtask
+
+    // Compares the front and count once nothing has moved for a few cycles
+    task compare_queue(string what);
+      int unsigned n;
+      n = record_node;
+      check(expect_push.size() == 0, $sformatf("%s: %0d taken records never entered or dropped", what, expect_push.size()));
+      check(int'(status[n].record_count) == queue_model.size(), $sformatf("%s: record count %0d, model %0d", what,
+                                                                           status[n].record_count, queue_model.size()));
+      check(status[n].record_valid == (queue_model.size() > 0), $sformatf("%s: record_valid %0d with %0d in the model", what,
+                                                                           status[n].record_valid, queue_model.size()));
+      if (queue_model.size() > 0) begin
+        sr_record_t front;
+        front = status[n].record;
+        check(front == queue_model[0], $sformatf("%s: front record %h, model %h", what, front, queue_model[0]));
+      end
+    endtask
+
+    task quiet_steps(int unsigned count);
+      repeat (count) step();
+    endtask
+
+    task pop_one(string what);
+      compare_queue(what);
+      pop_now = 1;
+      step();
+      pop_now = 0;
+      if (queue_model.size() > 0) void'(queue_model.pop_front());
+      last_queue_event = cycle;
+      quiet_steps(3);
+      compare_queue({what, " after pop"});
+    endtask
+
+    task wait_offers();
+      int unsigned guard;
+      guard = 0;
+      forever begin
+        bit busy;
+        busy = offers.size() > 0;
+        for (int unsigned p = 0; p < NumPorts; p++) busy |= offer_busy[record_node][0][p] | offer_busy[record_node][1][p];
+        if (!busy) break;
+        step();
+        guard++;
+        if (guard > 500) fail("records offered were not all taken within 500 cycles");
+      end
+      quiet_steps(4);
+    endtask
+
+    task run_record_queue();
+      int all_ports;
+      int unsigned overflow_before;
+      record_node = NumNodes / 2;
+      records_quiet[record_node] = 0;
+      record_test = 1;
+      pop_now = 0;
+      all_ports = NumPorts + NumNetPorts;
+
+      // Leftover epoch-change records are popped first
+      quiet_steps(4);
+      while (status[record_node].record_valid) begin
+        check(status[record_node].record.kind == RecordEpochChange,
+              $sformatf("leftover record of kind %0d", status[record_node].record.kind));
+        pop_now = 1;
+        step();
+        pop_now = 0;
+        quiet_steps(2);
+      end
+      compare_queue("empty");
+
+      // Every port offers in the same cycle, more records than the depth in 4D
+      overflow_before = seen_drops;
+      for (int unsigned p = 0; p < NumPorts; p++) offer(0, p);
+      for (int unsigned p = 0; p < NumNetPorts; p++) offer(1, p);
+      wait_offers();
+      compare_queue("all ports at once");
+      check(taken_total == all_ports, $sformatf("%0d of %0d records taken", taken_total, all_ports));
+      check(queue_model.size() == (all_ports < Depth ? all_ports : Depth), $sformatf("%0d records entered of %0d offered",
+                                                                                     queue_model.size(), all_ports));
+
+      // Fill past the depth: the surplus is dropped and counted
+      begin
+        int extra;
+        extra = Depth - queue_model.size() + 3;
+        for (int i = 0; i < extra; i++) offer(i % 2, urange(0, NumNetPorts - 1));
+      end
+      wait_offers();
+      compare_queue("overflow");
+      check(queue_model.size() == Depth, $sformatf("queue holds %0d after overflow, depth %0d", queue_model.size(), Depth));
+      check(seen_drops - overflow_before == all_ports + 3 - (all_ports < Depth ? all_ports : Depth),
+            $sformatf("%0d drops on overflow, expected %0d", seen_drops - overflow_before,
+                      all_ports + 3 - (all_ports < Depth ? all_ports : Depth)));
+      overflow_before = seen_drops;
+
+      // A pop in the cycle a record is offered to a full queue makes room first
+      offer(0, 1);
+      pop_now = 1;
+      step();
+      pop_now = 0;
+      void'(queue_model.pop_front());
+      wait_offers();
+      compare_queue("pop while push at full");
+      check(seen_drops == overflow_before, "record dropped although a pop made room in the same cycle");
+
+      // Drain by pops, then a pop on the empty queue does nothing
+      while (queue_model.size() > 0) pop_one("drain");
+      pop_one("pop on empty");
+      compare_queue("empty again");
+
+      // Push and pop together on an empty queue: the record stays
+      offer(1, 0);
+      pop_now = 1;
+      step();
+      pop_now = 0;
+      wait_offers();
+      compare_queue("push with pop on empty");
+      check(queue_model.size() == 1, $sformatf("%0d records after push with pop on an empty queue", queue_model.size()));
+      while (queue_model.size() > 0) pop_one("drain");
+
+      // Records keep coming while an override write starts an epoch here
+      schedule(cycle + 2, EventOverride, record_node, 0, 1);
+      for (int i = 0; i < 40; i++) begin
+        offer(i % 2, urange(0, NumNetPorts - 1));
+        quiet_steps(urange(1, 12));
+        if (queue_model.size() > Depth / 2) begin
+          wait_offers();
+          pop_one("mixed");
+        end
+      end
+      wait_offers();
+      while (!(epoch_state[record_node].phase == EpochIdle && runs[record_node] > 0 && last_run[record_node] > last_change)) step();
+      quiet_steps(8);
+      compare_queue("with epoch record");
+      check(epoch_pushes >= 1, "no epoch-change record entered while port records were offered");
+      while (queue_model.size() > 0) pop_one("final drain");
+      run_epochs[record_node].delete();
+      record_test = 0;
+      records_quiet[record_node] = 1;
+      schedule(cycle + 1, EventOverride, record_node, 0, 0);
+      settle("override cleared", RunBound);
+    endtask
+
+    // SCENARIOS
+
+    function int unsigned node_at(int unsigned x, int unsigned y, int unsigned z, int unsigned w = 0);
+      return x + SizeX * (y + SizeY * (z + SizeZ * w));
+    endfunction
+
+    function int unsigned interior_node();
+      int unsigned c[MaxDims];
+      for (int d = 0; d < MaxDims; d++) c[d] = (d < int'(NumDims) && Sizes[d] > 2) ? 1 : 0;
+      return node_at(c[0], c[1], c[2], c[3]);
+    endfunction
+
+    task reset_all();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        rst_n[n] = 1'b0;
+        in_reset[n] = 1;
+        reset_end[n] = 0;
+        cmd[n] = '0;
+        forget_router(n);
+      end
+      repeat (3) step();
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        rst_n[n] = 1'b1;
+        in_reset[n] = 0;
+        reset_end[n] = cycle;
+      end
+
+      // Link controllers bring every link up a few cycles later, each end on its own
+      for (int unsigned n = 0; n < NumNodes; n++)
+        for (int unsigned p = 1; p <= NumNetPorts; p += 2)
+          if (has_port(n, p)) schedule_link(cycle + urange(1, 8), n, p, 1, urange(0, MaxSkew), chance(50));
+    endtask
+
+    task router_reset(int unsigned n);
+      longint at;
+      at = cycle + 1;
+      schedule(at, EventReset, n, 0, 0);
+      for (int unsigned p = 1; p <= NumNetPorts; p++)
+        if (has_port(n, p)) schedule_link(at + urange(0, 2), n, p, 0, urange(0, MaxSkew));
+      schedule(at + 20, EventReset, n, 0, 1);
+      for (int unsigned p = 1; p <= NumNetPorts; p++)
+        if (has_port(n, p)) schedule_link(at + 20 + urange(1, 6), n, p, 1, urange(0, MaxSkew), chance(50));
+    endtask
+
+    // Runs until some router leaves idle, at most the given cycles
+    task wait_phase(sr_epoch_phase_e phase, int unsigned router, int unsigned limit);
+      repeat (limit) begin
+        step();
+        if (epoch_state[router].phase == phase) return;
+      end
+      fail($sformatf("%s never reached phase %0d", node_text(router), phase));
+    endtask
+
+    task run_scenario();
+      int unsigned a;
+      int unsigned b;
+      int unsigned c;
+      case (scenario)
+        "reset": begin
+          // Second whole reset after the first join
+          reset_all();
+          settle("second reset", RunBound + 4 * Refresh);
+        end
+
+        "link_interior", "link_edge", "link_corner": begin
+          if (scenario == "link_interior") begin
+            a = interior_node();
+            b = 1;
+          end else if (scenario == "link_edge") begin
+            a = node_at(0, 1, 1, NumDims == 4 ? 1 : 0);
+            b = 3;
+          end else begin
+            a = 0;
+            b = 1 + 2 * urange(0, NumDims - 1);
+          end
+          $display("%s: link down at %s port %0d", test_name, node_text(a), b);
+          schedule_link(cycle + 5, a, b, 0, urange(0, MaxSkew), chance(50));
+          settle("link down", RunBound);
+          schedule_link(cycle + 5, a, b, 1, urange(0, MaxSkew), chance(50));
+          settle("link up again", RunBound);
+          // Far end detects the fall at the contract's limit
+          schedule_link(cycle + 5, a, b, 0, MaxSkew, 1);
+          settle("link down, far end late", RunBound);
+        end
+
+        "node_fault": begin
+          a = interior_node();
+          schedule_node(cycle + 5, a, 0);
+          settle("node fault", RunBound);
+          c = 0;
+          schedule_node(cycle + 5, c, 0);
+          settle("corner node fault as well", RunBound);
+          schedule_node(cycle + 5, a, 1);
+          schedule_node(cycle + 5, c, 1);
+          settle("nodes back", RunBound);
+        end
+
+        "two_adjacent_nodes": begin
+          a = interior_node();
+          b = far_node(a, 3);
+          for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+            if (has_port(a, p)) schedule_link(cycle + 5, a, p, 0, (far_node(a, p) == b) ? 0 : urange(0, MaxSkew));
+            if (has_port(b, p) && far_node(b, p) != a) schedule_link(cycle + 5, b, p, 0, urange(0, MaxSkew));
+          end
+          settle("two adjacent nodes", RunBound);
+          a = node_at(SizeX - 1, SizeY - 1, 0, 0);
+          b = far_node(a, 2);
+          for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+            if (has_port(a, p)) schedule_link(cycle + 5, a, p, 0, 0);
+            if (has_port(b, p) && far_node(b, p) != a) schedule_link(cycle + 5, b, p, 0, 0);
+          end
+          settle("two adjacent nodes at an edge", RunBound);
+        end
+
+        "override": begin
+          a = interior_node();
+          b = 1 + urange(0, NumNetPorts - 1);
+          schedule(cycle + 3, EventOverride, a, 0, 1 << (b - 1));
+          settle("override write", RunBound);
+          begin
+            sr_epoch_state_t held;
+            held = epoch_state[a];
+            schedule(cycle + 3, EventOverride, a, 0, 1 << (b - 1));
+            repeat (4 * Refresh) step();
+            check(epoch_state[a] == held, "a write of the same override value started an epoch");
+          end
+          c = far_node(a, 4);
+          schedule(cycle + 3, EventOverride, c, 0, 1 << 2);
+          settle("second override", RunBound);
+          schedule(cycle + 3, EventOverride, a, 0, 0);
+          schedule(cycle + 3, EventOverride, c, 0, 0);
+          settle("override cleared", RunBound);
+        end
+
+        "removal": begin
+          a = interior_node();
+          schedule(cycle + 3, EventRemoval, a, 0, 1);
+          schedule(cycle + 3, EventEmpty, a, 0, 700);
+          settle("removal", RunBound);
+          repeat (800) begin
+            step();
+            if (removal_done_at[a] >= 0) break;
+          end
+          check(removal_done_at[a] >= 0, "removal_done never rose");
+          check(removal_done_at[a] - (removal_started[a] + 700) >= RemovalQuiet, "removal_done before the quiet stretch");
+          schedule(cycle + 3, EventRemoval, a, 0, 0);
+          settle("removal cleared", RunBound);
+          b = far_node(a, 1);
+          schedule(cycle + 3, EventRemoval, a, 0, 1);
+          schedule(cycle + 3, EventRemoval, b, 0, 1);
+          settle("two neighbors removed", RunBound);
+          repeat (200) step();
+          check(removal_done_at[a] >= 0 && removal_done_at[b] >= 0, "removal_done of two neighbors");
+          schedule(cycle + 3, EventRemoval, a, 0, 0);
+          schedule(cycle + 3, EventRemoval, b, 0, 0);
+          settle("both removals cleared", RunBound);
+        end
+
+        "flap_skewed": begin
+          a = interior_node();
+          b = 3;
+          // Down seen 12 cycles late at the far end, up again soon after
+          schedule_link(cycle + 5, a, b, 0, MaxSkew);
+          schedule_link(cycle + 5 + urange(3, 30), a, b, 1, MaxSkew);
+          settle("flap", RunBound);
+          for (int i = 0; i < 3; i++) begin
+            a = urange(0, NumNodes - 1);
+            b = 1 + urange(0, NumNetPorts - 1);
+            if (!has_port(a, b)) continue;
+            schedule_flap(cycle + 5, a, b, urange(1, 60));
+            settle($sformatf("flap %0d", i + 1), RunBound);
+          end
+        end
+
+        "flap_repeated": begin
+          // Back-to-back flaps of one link, each end alternating within the skew
+          a = interior_node();
+          for (int i = 0; i < 4; i++) begin
+            schedule_link(cycle + 5 + 40 * i, a, 5, 0, urange(0, MaxSkew), chance(50));
+            schedule_link(cycle + 25 + 40 * i, a, 5, 1, urange(0, MaxSkew), chance(50));
+          end
+          settle("repeated flaps", RunBound);
+        end
+
+        "trigger_labeling": begin
+          a = interior_node();
+          schedule_link(cycle + 5, a, 1, 0, urange(0, MaxSkew));
+          wait_phase(EpochLabeling, a, 100);
+          repeat (urange(20, 60)) step();
+          c = node_at(SizeX - 1, 0, SizeZ - 1, 0);
+          schedule_link(cycle + 1, c, 3, 0, urange(0, MaxSkew));
+          settle("trigger during labeling", RunBound);
+        end
+
+        "trigger_draining", "drain_hold": begin
+          // The corner holder is the diameter away from another corner, the
+          // interior one is closer than that to every router
+          a = interior_node();
+          if (scenario == "drain_hold") c = node_at(SizeX - 2, SizeY - 2, SizeZ - 2, NumDims == 4 ? SizeW - 2 : 0);
+          else c = node_at(SizeX - 1, SizeY - 1, SizeZ - 1, NumDims == 4 ? SizeW - 1 : 0);
+          schedule(cycle + 1, EventDrain, c, 0, 600);
+          schedule_link(cycle + 5, a, 1, 0, urange(0, MaxSkew));
+          if (scenario == "trigger_draining") begin
+            wait_phase(EpochDraining, c, RunBound);
+            repeat (urange(5, 40)) step();
+            check(epoch_state[c].phase == EpochDraining, "router left draining with its drain bit set");
+            schedule_link(cycle + 1, c, 2, 0, urange(0, MaxSkew));
+          end
+          settle(scenario == "drain_hold" ? "drain hold" : "trigger during draining", RunBound + 600);
+          check(first_run[c] >= 0 && last_run[c] > drain_set_at[c] + 600, "drain bit holder ran before its drain bit cleared");
+        end
+
+        "router_reset": begin
+          a = interior_node();
+          router_reset(a);
+          settle("router reset", RunBound + 4 * Refresh);
+          router_reset(0);
+          settle("corner router reset", RunBound + 4 * Refresh);
+        end
+
+        "random": begin
+          bit down[int unsigned];
+          for (int i = 0; i < 6; i++) begin
+            int unsigned count;
+            bit touched[int unsigned];
+            count = urange(1, 3);
+            for (int j = 0; j < int'(count); j++) begin
+              int unsigned key;
+              a = urange(0, NumNodes - 1);
+              b = 1 + 2 * urange(0, NumDims - 1);
+              key = a * 16 + b;
+              if (!has_port(a, b) || touched.exists(key)) continue;
+              touched[key] = 1;
+              schedule_link(cycle + urange(1, 150), a, b, down.exists(key), urange(0, MaxSkew), chance(50));
+              if (down.exists(key)) down.delete(key);
+              else down[key] = 1;
+            end
+            settle($sformatf("random round %0d", i + 1), RunBound);
+          end
+        end
+
+        "records": run_record_queue();
+
+        default: fail($sformatf("unknown scenario %s", scenario));
+      endcase
+    endtask
+
+    // MAIN
+
+    task main();
+      start_test(60000, seed);
+      if (!$value$plusargs("scenario=%s", scenario)) scenario = "reset";
+      trace = $test$plusargs("trace");
+      if (!$value$plusargs("watch=%d", watch)) watch = -1;
+      map = new(NumDims, Extent);
+      diameter_value = map.diameter;
+      last_change = 0;
+      gen_valid = 0;
+      claims_checked = 0;
+      claims_skipped = 0;
+      worst_run = 0;
+      worst_settle = 0;
+      seen_drops = 0;
+      taken_total = 0;
+      record_test = 0;
+      pop_now = 0;
+      epoch_pushes = 0;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        rst_n[n] = 1'b0;
+        cmd[n] = '0;
+        records_quiet[n] = 1;
+        drain_hold[n] = 0;
+        drain_until[n] = -1;
+        drain_set_at[n] = -1;
+        empty_until[n] = -1;
+        empty_since[n] = 0;
+        removal_started[n] = -1;
+        removal_epoch_gen[n] = -1;
+        removal_cond_at[n] = -1;
+        removal_done_at[n] = -1;
+        removal_cleared[n] = -1000;
+        last_run[n] = -1;
+        last_start[n] = -1;
+        last_pulse[n] = -1;
+        pulse_due[n] = -1;
+        adv_at[n] = -1;
+        runs[n] = 0;
+        state_prev[n] = '0;
+        label_prev[n] = '0;
+        drain_prev[n] = 0;
+        view_now[n] = '0;
+        view_prev[n] = '0;
+        view_change_at[n] = -1;
+        for (int p = 0; p < int'(NumNetPorts); p++) begin
+          end_up[n][p] = 0;
+          end_rise[n][p] = -1;
+          link_fall[n][p] = -1;
+          rx_word[n][p] = '0;
+          rx_fresh[n][p] = 0;
+          rx_at[n][p] = -1;
+          tx_at[n][p] = -1;
+        end
+        for (int k = 0; k < 2; k++) for (int p = 0; p < int'(NumPorts); p++) offer_busy[n][k][p] = 0;
+        link_up[n] = '0;
+        sb_in[n] = '0;
+        drain[n] = '0;
+        empty[n] = '1;
+        in_record[n] = '0;
+        out_record[n] = '0;
+      end
+      $display("%s: %0d routers, diameter %0d, scenario %s", test_name, NumNodes, diameter_value, scenario);
+
+      reset_all();
+      settle("join after reset", RunBound + 4 * Refresh);
+      run_scenario();
+
+      $display("%s: worst run %0d cycles after a change, worst indication fall %0d; %0d label claims checked against the fixpoint, %0d skipped",
+               test_name, worst_run, worst_settle, claims_checked, claims_skipped);
+      finish_test();
+    endtask
+
+  endclass
+
+  Bench bench;
+
+  initial begin : run
+    bench = new();
+    bench.main();
+  end
+
+endmodule
