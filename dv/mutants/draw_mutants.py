@@ -35,7 +35,7 @@ def candidate(text):
     return mutate(text, 0) is not None
 
 
-NONBLOCKING = re.compile(r"^\s*[\w.\[\]:]+\s*<=")
+NONBLOCKING = re.compile(r"^\s*(?:(?:if\s*\(.*\)|else)\s+)?[\w.\[\]:]+\s*<=")
 
 
 def mutate(text, start):
@@ -44,7 +44,8 @@ def mutate(text, start):
         old, new = OPERATORS[(start + step) % len(OPERATORS)]
         position = body.find(old)
         # The assignment arrow of a nonblocking assignment is not a compare
-        if old == "<=" and NONBLOCKING.match(body) and position == body.find("<="):
+        match = NONBLOCKING.match(body)
+        if old == "<=" and match and position == match.end() - 2:
             position = body.find(old, position + 2)
         # A logical not must not eat the first half of an inequality
         while old == "!" and position >= 0 and body[position + 1:position + 2] == "=":
@@ -104,7 +105,8 @@ def main():
     if len(picked) < options.count:
         picked += draw([c for c in control if c not in picked], options.count - len(picked))
 
-    next_id = len(rows) + 1
+    # Rows that left the table keep their numbers retired
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a") as handle:
         if not rows:
             handle.write("\t".join(COLUMNS) + "\n")

@@ -39,8 +39,10 @@ def run(row):
     lines[number - 1] = indent + new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    # Each copy builds in its own tree, whatever build folder the caller uses
+    env = {k: v for k, v in os.environ.items() if k not in ("SR_BUILD_DIR", "SR_COVERAGE")}
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "1", test],
-                            cwd=copy, capture_output=True, text=True)
+                            cwd=copy, capture_output=True, text=True, env=env)
     output = result.stdout
     if "build " in output and "FAILED" in output.split("\n")[0]:
         return ident, "no-build", "the mutant does not build"
