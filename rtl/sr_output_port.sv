@@ -225,9 +225,10 @@ module sr_output_port
   // PACKET HISTORY
 
   localparam int unsigned HistoryDepth = Cfg.LinkLatency + Cfg.LinkSkew;
-  localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
+  localparam int unsigned NumEntries = 2 * HistoryDepth;
+  localparam int unsigned ElapsedWidth = $clog2(HistoryDepth);
 
-  typedef logic [HistoryWidth-1:0] history_index_t;
+  typedef logic [ElapsedWidth-1:0] elapsed_t;
 
   typedef struct packed {
     logic [VcWidth-1:0]  vc;
@@ -235,6 +236,8 @@ module sr_output_port
     sr_coords_t          src;
     sr_coords_t          dst;
   } packet_t;
+
+  localparam elapsed_t ElapsedLast = elapsed_t'(HistoryDepth - 1);
 
   // Header fields of the packet on each output VC, taken as its head enters the register
   sr_header_t              xbar_header;
@@ -255,77 +258,81 @@ module sr_output_port
     end
   end
 
-  // One slot for each of the last LinkLatency + LinkSkew cycles, written every cycle
-  logic                              tail_sent;
-  logic                              link_drop;
-  history_index_t                    history_slot_q;
-  logic           [HistoryDepth-1:0] history_valid_q;
-  packet_t        [HistoryDepth-1:0] history_q;
+  // A sent tail takes the lowest free entry and leaves it after HistoryDepth cycles, unless
+  // the link falls first and turns it into a report. Twice HistoryDepth entries let the
+  // reports of one drop wait while the history before the next drop fills.
+  logic                      tail_sent;
+  logic                      link_drop;
+  logic     [NumEntries-1:0] entry_valid_q;
+  logic     [NumEntries-1:0] entry_report_q;
+  elapsed_t [NumEntries-1:0] entry_elapsed_q;  // cycles since the tail was sent
+  packet_t  [NumEntries-1:0] entry_q;
+  logic     [NumEntries-1:0] entry_history;
+  logic     [NumEntries-1:0] entry_push;
+  logic     [NumEntries-1:0] entry_expire;
+  logic                      entry_full;  // only checked by the assertions
 
   assign tail_sent = flit_o.valid && flit_o.tail && link_up_i;
   assign link_drop = link_up_q && !link_up_i;
+  assign entry_history = entry_valid_q & ~entry_report_q;
+  assign entry_full = tail_sent && (&entry_valid_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_slot_q  <= '0;
-      history_valid_q <= '0;
-    end else begin
-      history_slot_q <= (history_slot_q == history_index_t'(HistoryDepth - 1)) ? '0 :
-          history_slot_q + 1'b1;
-      // Entries reported at a drop are not reported again at a later drop
-      if (!link_up_i) history_valid_q <= '0;
-      else history_valid_q[history_slot_q] <= tail_sent;
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      entry_push[i] = tail_sent && !entry_valid_q[i] && !seen;
+      seen |= !entry_valid_q[i];
+      entry_expire[i] = entry_history[i] && (entry_elapsed_q[i] == ElapsedLast) && link_up_i;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tail_sent) history_q[history_slot_q] <= packet_q[flit_q.vc];
   end
 
   // UNCONFIRMED RECORDS
 
-  logic    [HistoryDepth-1:0] report_valid_q;
-  packet_t [HistoryDepth-1:0] report_q;
-  logic    [HistoryDepth-1:0] report_pick;
-  logic    [HistoryDepth-1:0] report_load;
-  logic    [HistoryDepth-1:0] report_lost;  // only checked by the assertions
-  logic                       offer_load;
-  logic                       offer_valid_q;
-  packet_t                    offer_q;
+  logic    [NumEntries-1:0] report_pick;
+  logic                     offer_load;
+  logic                     offer_valid_q;
+  packet_t                  offer_q;
 
   assign offer_load = !offer_valid_q || record_ready_i;
 
   always_comb begin
     logic seen;
     seen = 1'b0;
-    for (int unsigned i = 0; i < HistoryDepth; i++) begin
-      report_pick[i] = offer_load && report_valid_q[i] && !seen;
-      seen |= report_valid_q[i];
-    end
-  end
-
-  // A slot still waiting from an earlier drop keeps its record
-  always_comb begin
-    for (int unsigned i = 0; i < HistoryDepth; i++) begin
-      report_load[i] = link_drop && history_valid_q[i] && (!report_valid_q[i] || report_pick[i]);
-      report_lost[i] = link_drop && history_valid_q[i] && report_valid_q[i] && !report_pick[i];
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      report_pick[i] = offer_load && entry_valid_q[i] && entry_report_q[i] && !seen;
+      seen |= entry_valid_q[i] && entry_report_q[i];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_valid_q <= '0;
-      offer_valid_q  <= 1'b0;
+      entry_valid_q   <= '0;
+      entry_report_q  <= '0;
+      entry_elapsed_q <= '0;
+      offer_valid_q   <= 1'b0;
     end else begin
-      report_valid_q <= (report_valid_q & ~report_pick) | report_load;
-      if (offer_load) offer_valid_q <= |report_valid_q;
+      for (int unsigned i = 0; i < NumEntries; i++) begin
+        if (entry_push[i]) begin
+          entry_valid_q[i]   <= 1'b1;
+          entry_report_q[i]  <= 1'b0;
+          entry_elapsed_q[i] <= '0;
+        end else if (report_pick[i] || entry_expire[i]) begin
+          entry_valid_q[i]  <= 1'b0;
+          entry_report_q[i] <= 1'b0;
+        end else if (entry_history[i]) begin
+          if (link_drop) entry_report_q[i] <= 1'b1;
+          else entry_elapsed_q[i] <= entry_elapsed_q[i] + 1'b1;
+        end
+      end
+      if (offer_load) offer_valid_q <= |(entry_valid_q & entry_report_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < HistoryDepth; i++) begin
-      if (report_load[i]) report_q[i] <= history_q[i];
-      if (report_pick[i]) offer_q <= report_q[i];
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      if (entry_push[i]) entry_q[i] <= packet_q[flit_q.vc];
+      if (report_pick[i]) offer_q <= entry_q[i];
     end
   end
 
@@ -343,7 +350,7 @@ module sr_output_port
 
   // Only the assertions look at these select and flit fields
   logic unused_fields;
-  assign unused_fields = ^{sel_i.in_port, xbar_flit_i.valid, xbar_flit_i.vc, report_lost,
+  assign unused_fields = ^{sel_i.in_port, xbar_flit_i.valid, xbar_flit_i.vc, entry_full,
                            xbar_header.age, xbar_header.route, xbar_header.epoch,
                            xbar_header.ordered, xbar_header.msg_class};
 
@@ -390,27 +397,35 @@ module sr_output_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !link_up_q |-> ovc_free_o == '0 && ovc_credit_o == '0);
 
-  history_index_t written_slot_q;
-  logic           written_tail_q;
-  packet_t        written_packet_q;
+  logic    [NumEntries-1:0] written_push_q;
+  logic                     written_tail_q;
+  packet_t                  written_packet_q;
 
   always_ff @(posedge clk_i) begin
-    written_slot_q   <= history_slot_q;
+    written_push_q   <= entry_push;
     written_tail_q   <= tail_sent;
     written_packet_q <= packet_q[flit_q.vc];
   end
 
-  // The newest history slot holds exactly the tail that was on the pins with the link up
+  // The newest entry holds exactly the tail that was on the pins with the link up
   HistoryOnlySentTails :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_up_q |-> history_valid_q[written_slot_q] == written_tail_q &&
-      (!written_tail_q || history_q[written_slot_q] == written_packet_q));
+      link_up_q |-> ((|written_push_q) == written_tail_q) &&
+      ((entry_history & written_push_q) == written_push_q) &&
+      (!written_tail_q || entry_q[$clog2(
+      written_push_q
+  )] == written_packet_q));
+
+  HistoryWithinWindow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      entry_history
+  ) <= HistoryDepth);
 
   HistoryClearedWhileDown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |-> history_valid_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |-> entry_history == '0);
 
-  ReportNeverOverrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) report_lost == '0);
+  EntriesNeverFull :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !entry_full);
 
   RecordHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -420,7 +435,7 @@ module sr_output_port
 
   RecordAfterDrop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_drop && (|history_valid_q) |=> record_o.valid || (|report_valid_q));
+      link_drop && (|entry_history) |=> record_o.valid || (|entry_report_q));
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     CountInRange :
