@@ -254,9 +254,9 @@ module sr_input_buffer
     end
   end
 
-  // The own word describes the route epoch except while labeling, when it already
-  // advertises the target, so a re-route waits for the labels to settle
-  assign reroute_allowed = own_word_i.epoch == epoch_i.route;
+  // A head is re-routed once, with the new labels, so nothing is re-routed while
+  // labeling or before the own word describes the route epoch
+  assign reroute_allowed = (epoch_i.phase != EpochLabeling) && (own_word_i.epoch == epoch_i.route);
   assign reroute_apply = reroute_done_q && reroute_req[reroute_vc_q];
   assign reroute_pref = reroute_route_q.equal && (&reroute_route_q.cand_valid) && toggle_q;
 
