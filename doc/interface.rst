@@ -367,7 +367,7 @@ draining      route = target                    new labels are stable and new ro
 ============  ================================  ==================================================================
 
 - A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and a change of the node-removal command, set or cleared. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``. The controller sees a ``link_up_i`` change one cycle after the pin and an ``OVERRIDE`` change in the cycle the new value reaches it.
-- A neighbor word whose epoch is newer than ``target`` starts that epoch. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
+- A neighbor word whose epoch is newer than both ``target`` and ``active`` starts that epoch. A word more than seven epochs ahead of ``active`` waits until the router has run a later epoch. When the words of several ports are newer in one cycle, the newest epoch is started. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
 - Labels are stable when the stability count reaches the mesh diameter. The router then enters draining. A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again.
@@ -407,7 +407,7 @@ A router leaving reset has no epoch. It takes the first word on any live link as
 
 A router without an epoch sends no word, so in a mesh that leaves reset together nobody would send first. A router therefore also starts epoch 0 when it has received no word in ``2 * RefreshPeriod`` cycles during which at least one of its links was up, and labels it with its neighbors like any epoch. A neighbor that holds an epoch sends on a link within ``RefreshPeriod`` cycles of the link coming up, so a router that joins a running mesh hears it before this limit.
 
-Until its first run a router keeps ``active``, ``target`` and ``route`` equal to the epoch it is joining. It shows phase labeling, then draining, and a trigger or a newer neighbor epoch moves all three epochs together. Link changes before the router has an epoch are no triggers.
+Until its first run a router keeps ``active``, ``target`` and ``route`` equal to the epoch it is joining. It shows phase labeling, then draining, and a trigger or a newer neighbor epoch moves all three epochs together. Link changes before the router has an epoch are no triggers. An epoch adopted while alone is joined in the same way: all three epochs take it, and the local input takes no head until the router has run it. A local trigger in the cycle of the adoption starts the adopted epoch plus one instead.
 
 Link down at the sender
 -----------------------
@@ -559,7 +559,7 @@ Fault control
 
 Software marks a neighbor faulty by setting its ``OVERRIDE`` bit. A write that changes the value is a local trigger (see Epoch phases), and the labels of the epoch it starts treat the marked neighbors as faulty. A write of the value already held is no trigger.
 
-Setting ``REMOVAL`` bit 0 starts the node removal (see Node removal). Bit 1 reads one from the time the removal is complete until the command is cleared. A write of the command value already held changes nothing.
+Setting ``REMOVAL`` bit 0 starts the node removal (see Node removal). Bit 1 reads one from the time the removal is complete until the command is cleared, and it falls together with bit 0, so the transfer after a clear reads both as zero. A write of the command value already held changes nothing.
 
 Records and counters
 --------------------

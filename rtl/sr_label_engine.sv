@@ -68,6 +68,18 @@ module sr_label_engine
     return level[0];
   endfunction
 
+  function automatic logic [EpochWidth:0] key_max_tree(
+      logic [NumNetPorts-1:0][EpochWidth:0] values);
+    logic [EpochWidth:0] level[NumNetPorts];
+    for (int unsigned i = 0; i < NumNetPorts; i++) level[i] = values[i];
+    for (int unsigned span = 1; span < NumNetPorts; span = span * 2) begin
+      for (int unsigned i = 0; i + span < NumNetPorts; i = i + 2 * span) begin
+        if (level[i+span] > level[i]) level[i] = level[i+span];
+      end
+    end
+    return level[0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) held_q <= 1'b0;
     else if (start_i) held_q <= 1'b1;
@@ -140,37 +152,46 @@ module sr_label_engine
 
   // NEWER EPOCH
 
-  // A router without an epoch takes any word. The choice is registered, so the controller
-  // compares the epoch with its target again before it starts one.
-  logic      [NumNetPorts-1:0] rx_newer;
-  logic      [NumNetPorts-1:0] newer_first;
-  logic                        newer_any;
-  sr_epoch_t                   newer_pick;
-  logic                        newer_valid_q;
-  sr_epoch_t                   newer_epoch_q;
+  // A router without an epoch, or alone, takes any word. The choice is registered, so the
+  // controller compares the epoch with its own state again before it starts one.
+  logic [NumNetPorts-1:0] rx_newer;
+  logic [NumNetPorts-1:0][EpochWidth:0] newer_key;  // valid bit over the distance from active
+  logic [EpochWidth:0] newer_max;
+  logic newer_any;
+  sr_epoch_t newer_pick;
+  logic newer_valid_q;
+  sr_epoch_t newer_epoch_q;
+  logic offered_q;  // newer_valid_o in the last cycle
+  logic alone_q;  // every link was down since the epoch was last adopted
 
+  // Candidates lie within seven epochs after active, so the newest has the largest distance
   always_comb begin
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
-      rx_newer[n] = known_q[n] && (!epoch_valid || epoch_newer(rx_word_q[n].epoch, epoch_i.target));
+      rx_newer[n] = known_q[n] &&
+          (!epoch_valid || alone_q || (epoch_newer(rx_word_q[n].epoch, epoch_i.target) &&
+                                       epoch_newer(rx_word_q[n].epoch, epoch_i.active)));
+      newer_key[n] = rx_newer[n] ? {1'b1, rx_word_q[n].epoch - epoch_i.active} : '0;
     end
   end
 
   always_comb begin
-    newer_any   = |rx_newer;
-    newer_first = rx_newer & ~(rx_newer - 1'b1);
-    newer_pick  = '0;
-    for (int unsigned n = 0; n < NumNetPorts; n++) begin
-      newer_pick |= newer_first[n] ? rx_word_q[n].epoch : '0;
-    end
+    newer_max  = key_max_tree(newer_key);
+    newer_any  = newer_max[EpochWidth];
+    newer_pick = newer_max[EpochWidth-1:0] + epoch_i.active;
   end
 
+  // The controller adopts the offered word while alone, and that start ends the mark
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       newer_valid_q <= 1'b0;
       newer_epoch_q <= '0;
+      offered_q     <= 1'b0;
+      alone_q       <= 1'b0;
     end else begin
       newer_valid_q <= newer_any && !start_i;
       newer_epoch_q <= newer_pick;
+      offered_q     <= newer_valid_q;
+      alone_q       <= (epoch_valid && (link_up_q == '0)) || (alone_q && !(start_i && offered_q));
     end
   end
 
@@ -233,6 +254,9 @@ module sr_label_engine
           // The last word of the new epoch seeds the cleared bank, but is not fresh
           bank_valid_q[b][n] <= known_q[n] && target_match[n];
           bank_word_q[b][n]  <= rx_word_q[n];
+        end else if (start_i && (bank_word_q[b][n].epoch == epoch_i.target)) begin
+          // An adopted epoch can equal the active one, and only the target bank keeps it
+          bank_valid_q[b][n] <= 1'b0;
         end else if (is_target ? target_hit[n] : active_hit[n]) begin
           bank_valid_q[b][n] <= 1'b1;
           bank_word_q[b][n]  <= rx_word_q[n];
@@ -645,11 +669,26 @@ module sr_label_engine
       epoch_valid
   ) && !$past(
       start_i
+  ) && !$past(
+      alone_q
   ) && $stable(
       epoch_i.target
+  ) && $stable(
+      epoch_i.active
   ) |-> epoch_newer(
       newer_epoch_o, epoch_i.target
+  ) && epoch_newer(
+      newer_epoch_o, epoch_i.active
   ));
+
+  // The offered epoch is the newest of the candidates
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_newest
+    NewestPicked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        newer_any && rx_newer[n] |->
+        sr_epoch_t'(rx_word_q[n].epoch - epoch_i.active) <=
+        sr_epoch_t'(newer_pick - epoch_i.active));
+  end
 
   RouteWordEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_word_o.epoch == epoch_i.route);

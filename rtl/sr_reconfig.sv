@@ -119,20 +119,32 @@ module sr_reconfig
   logic            start_d;
   logic            run_q;
   logic            run_d;
+  logic            alone_q;  // every link was down since the epoch was last adopted
+  logic            adopt;
   logic            newer_hit;
+  logic            capped;
   logic            drain_clear;
   sr_epoch_t       bumped;
   sr_epoch_t       new_epoch;
 
-  assign newer_hit   = newer_valid_i && (!valid_q || epoch_newer(newer_epoch_i, target_q));
+  // A neighbor epoch past active + 7 waits for a run, so target never laps active
+  assign adopt = valid_q && alone_q && newer_valid_i;
+  assign newer_hit = newer_valid_i && (!valid_q || alone_q || (epoch_newer(
+      newer_epoch_i, target_q
+  ) && epoch_newer(
+      newer_epoch_i, active_q
+  )));
+  assign capped = (target_q - active_q) == sr_epoch_t'(7);
   assign drain_clear = drain_i == '0;
-  assign bumped      = target_q + 1'b1;
+  assign bumped = target_q + 1'b1;
 
   // Triggers in one cycle merge, and a newer neighbor epoch wins when it is past target + 1
   always_comb begin
     if (!valid_q) new_epoch = newer_hit ? newer_epoch_i : '0;
+    else if (adopt) new_epoch = newer_epoch_i + sr_epoch_t'(local_trigger);
     else if (newer_hit && (!local_trigger || epoch_newer(newer_epoch_i, bumped)))
       new_epoch = newer_epoch_i;
+    else if (capped) new_epoch = target_q;
     else new_epoch = bumped;
   end
 
@@ -147,12 +159,15 @@ module sr_reconfig
 
     if (!valid_q ? (newer_hit || join_timeout) : (newer_hit || local_trigger)) begin
       // Until the first run active follows target, so the joining router routes in the
-      // epoch it is joining
+      // epoch it is joining. An adopted epoch is joined the same way.
       start_d  = 1'b1;
       valid_d  = 1'b1;
       phase_d  = EpochLabeling;
       target_d = new_epoch;
-      if (!joined_q) active_d = new_epoch;
+      if (!joined_q || adopt) begin
+        active_d = new_epoch;
+        joined_d = 1'b0;
+      end
     end else if (valid_q) begin
       unique case (phase_q)
         EpochLabeling: begin
@@ -183,6 +198,7 @@ module sr_reconfig
       route_q     <= '0;
       valid_q     <= 1'b0;
       joined_q    <= 1'b0;
+      alone_q     <= 1'b0;
       start_q     <= 1'b0;
       run_q       <= 1'b0;
       wait_q      <= '0;
@@ -194,6 +210,7 @@ module sr_reconfig
       route_q  <= route_d;
       valid_q  <= valid_d;
       joined_q <= joined_d;
+      alone_q  <= (valid_q && (link_up_q == '0)) || (alone_q && !adopt);
       start_q  <= start_d;
       run_q    <= run_d;
       if (!valid_q) begin
@@ -229,13 +246,18 @@ module sr_reconfig
 
   // NODE REMOVAL
 
-  // The removal of an epoch is sampled when it starts and carried to the active epoch on run
+  // The removal of an epoch is sampled when it starts and carried to the active epoch on run.
+  // The done level is gated by the command itself, so a clear written in the cycle the count
+  // completes keeps the status low and the register block sees no rise.
   logic                  removal_target_q;
   logic                  removal_active_q;
   logic [QuietWidth-1:0] quiet_q;  // cycles in a row with every port empty
   logic                  removal_done_q;
   logic                  inject_enable_q;
   logic                  quiet;
+  logic                  removal_done;
+
+  assign removal_done = removal_done_q && cmd_i.removal;
 
   assign quiet = removal_q && removal_active_q && peers_ran_i && (empty_i == '1);
 
@@ -253,8 +275,8 @@ module sr_reconfig
       if (!quiet) quiet_q <= '0;
       else if (quiet_q != QuietWidth'(QuietCycles)) quiet_q <= quiet_q + 1'b1;
 
-      if (!removal_q) removal_done_q <= 1'b0;
-      else if (quiet_q == QuietWidth'(QuietCycles)) removal_done_q <= 1'b1;
+      removal_done_q <= cmd_i.removal &&
+          (removal_done_q || (removal_q && (quiet_q == QuietWidth'(QuietCycles))));
 
       inject_enable_q <= joined_d && !cmd_i.removal;
     end
@@ -374,7 +396,7 @@ module sr_reconfig
     status_o.epoch_change = epoch_change_q;
     status_o.epoch_run    = run_q;
     status_o.label        = label_i;
-    status_o.removal_done = removal_done_q;
+    status_o.removal_done = removal_done;
     status_o.record_valid = queue_valid;
     status_o.record       = queue_valid ? queue_front : '0;
     status_o.record_count = RecordCountWidth'(queue_count);
@@ -420,6 +442,8 @@ module sr_reconfig
   TargetForward :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       valid_q
+  ) && !$past(
+      adopt
   ) && target_q != $past(
       target_q
   ) |-> epoch_newer(
@@ -429,6 +453,8 @@ module sr_reconfig
   ActiveForward :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       joined_q
+  ) && !$past(
+      adopt
   ) && active_q != $past(
       active_q
   ) |-> epoch_newer(
@@ -471,6 +497,29 @@ module sr_reconfig
 
   RemovalDoneNeedsCommand :
   assert property (@(posedge clk_i) disable iff (!rst_ni) removal_done_q |-> removal_q);
+
+  RemovalDoneAfterQuiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) removal_done && !$past(
+      removal_done
+  ) |-> $past(
+      removal_q && (quiet_q == QuietWidth'(QuietCycles))
+  ));
+
+  TargetWithinSeven :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (target_q - active_q) <= sr_epoch_t'(7));
+
+  RestartKeepsTarget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && capped && local_trigger && !adopt |=> target_q == $past(
+      target_q
+  ) && start_q);
+
+  DrainRunsNextCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      phase_q == EpochDraining && drain_clear && stable_i && !newer_valid_i && !local_trigger |=>
+      phase_q == EpochIdle && run_q && active_q == $past(
+      target_q
+  ));
 
   ReadyOneHot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
