@@ -217,9 +217,11 @@ module sr_vc_alloc
           !ovc_free_i[req_i[p][v].cand_port[req_i[p][v].pref]]
                      [req_i[p][v].cand_vc[req_i[p][v].pref]]);
 
+      // Without equal choices candidate 1 leads only when candidate 0 is not offered
       PrefZeroUnlessEqual :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          req_i[p][v].valid && !req_i[p][v].equal |-> !req_i[p][v].pref);
+          req_i[p][v].valid && !req_i[p][v].equal && req_i[p][v].pref |->
+          !req_i[p][v].cand_valid[0]);
 
       for (genvar c = 0; c < 2; c++) begin : g_cand_check
         logic shape_ok;
