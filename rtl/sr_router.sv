@@ -257,9 +257,10 @@ module sr_router
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_output
     sr_output_port #(
-        .Cfg     (Cfg),
-        .flit_t  (flit_t),
-        .credit_t(credit_t)
+        .Cfg      (Cfg),
+        .PortIndex(sr_port_t'(n + 1)),
+        .flit_t   (flit_t),
+        .credit_t (credit_t)
     ) u_output_port (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
