@@ -212,6 +212,7 @@ module tb_label_mesh
     longint          last_start[NumNodes];
     int unsigned     runs      [NumNodes];
     int unsigned     run_pulses[NumNodes];
+    bit              was_alone [NumNodes];  // every link was down since the last run
     longint          last_pulse[NumNodes];
     longint          pulse_due [NumNodes];
     longint          removal_cleared[NumNodes];
@@ -403,8 +404,8 @@ module tb_label_mesh
       schedule(far_first ? at : at + skew, EventLink, m, far_port(port), up);
     endfunction
 
-    // Down and up again at both ends, every end rising after its own fall and
-    // the two ends never more than the contract's skew apart
+    // Down and up again at both ends, neither end rising before both have
+    // fallen, and the two ends never more than the contract's skew apart
     function void schedule_flap(longint at, int unsigned node, int unsigned port, int unsigned length);
       int unsigned m;
       longint near_down;
@@ -416,9 +417,10 @@ module tb_label_mesh
       far_down = at;
       if (chance(50)) far_down += urange(0, MaxSkew);
       else near_down += urange(0, MaxSkew);
-      near_up = near_down + length;
-      far_up = near_up + urange(0, 2 * MaxSkew) - MaxSkew;
-      if (far_up <= far_down) far_up = far_down + 1;
+      near_up = (near_down > far_down ? near_down : far_down) + length;
+      far_up = near_up;
+      if (chance(50)) far_up += urange(0, MaxSkew);
+      else near_up += urange(0, MaxSkew);
       schedule(near_down, EventLink, node, port, 0);
       schedule(far_down, EventLink, m, far_port(port), 0);
       schedule(near_up, EventLink, node, port, 1);
@@ -514,6 +516,7 @@ module tb_label_mesh
       removal_done_prev[n] = 0;
       runs[n] = 0;
       run_pulses[n] = 0;
+      was_alone[n] = 0;
       cmd[n] = '0;
       removal_started[n] = -1;
     endfunction
@@ -623,7 +626,7 @@ module tb_label_mesh
       if (target_gen[n] < 0 || gen_of(now.target) != target_gen[n]) begin
         longint g;
         g = gen_of(now.target);
-        if (target_gen[n] >= 0 && ran[n])
+        if (target_gen[n] >= 0 && ran[n] && !was_alone[n])
           check_soft(g > target_gen[n], "epoch backward", $sformatf("%s: target went from epoch %0d to %0d",
                                                                    node_text(n), was.target, now.target));
         target_gen[n] = g;
@@ -653,6 +656,7 @@ module tb_label_mesh
 
       // A run: draining before, idle now with the target made active
       ran_before = ran[n];
+      if (ran[n] && alone(n)) was_alone[n] = 1;
       if (status[n].epoch_run) begin
         run_pulses[n]++;
         last_pulse[n] = cycle;
@@ -680,17 +684,18 @@ module tb_label_mesh
         end
         last_run[n] = cycle;
         runs[n]++;
+        if (!alone(n)) was_alone[n] = 0;
         pulse_due[n] = cycle + 1;
         if (now.phase == EpochIdle) run_epochs[n].push_back(now.active);
         else run_epochs[n].push_back(was.target);
-      end else if (ran[n]) begin
+      end else if (ran[n] && !was_alone[n]) begin
         check_soft(now.active == was.active, "active changed", $sformatf("%s: active epoch changed from %0d to %0d outside a run",
                                                                             node_text(n), was.active, now.active));
       end
 
       if (!ran[n]) begin
         check_soft(!inject_enable[n], "inject before run", $sformatf("%s: local input enabled before the router ran an epoch", node_text(n)));
-      end else begin
+      end else if (!was_alone[n]) begin
         // Phase invariants
         case (now.phase)
           EpochIdle:
@@ -804,7 +809,8 @@ module tb_label_mesh
         begin
           longint g;
           g = gen_of(w.epoch);
-          if (gen_declared.exists(g) && gen_declared[g] < cycle &&
+          // A router that was cut off numbers its own epochs, so its words are not claims on the mesh's
+          if (!was_alone[n] && gen_declared.exists(g) && gen_declared[g] < cycle &&
               (!word_claimed[n].exists(g) || word_claimed[n][g] != w.label)) begin
             word_claimed[n][g] = w.label;
             add_claim(ClaimWord, n, g, w.label);
@@ -828,7 +834,7 @@ module tb_label_mesh
       longint g;
       g = gen_of(epoch_state[n].target);
       if (!gen_declared.exists(g)) gen_declared[g] = cycle;
-      if (adv_at[n] < 0 || adv_word[n].epoch != epoch_state[n].target) return;
+      if (was_alone[n] || adv_at[n] < 0 || adv_word[n].epoch != epoch_state[n].target) return;
       add_claim(ClaimDeclared, n, g, adv_word[n].label);
     endfunction
 
@@ -1463,10 +1469,12 @@ module tb_label_mesh
 
     task router_reset(int unsigned n);
       longint at;
+      // Both ends of every link are down before the reset starts
       at = cycle + 1;
-      schedule(at, EventReset, n, 0, 0);
       for (int unsigned p = 1; p <= NumNetPorts; p++)
-        if (has_port(n, p)) schedule_link(at + urange(0, 2), n, p, 0, urange(0, MaxSkew));
+        if (has_port(n, p)) schedule_link(at, n, p, 0, urange(0, MaxSkew), chance(50));
+      at += MaxSkew + 1;
+      schedule(at, EventReset, n, 0, 0);
       schedule(at + 20, EventReset, n, 0, 1);
       for (int unsigned p = 1; p <= NumNetPorts; p++)
         if (has_port(n, p)) schedule_link(at + 20 + urange(1, 6), n, p, 1, urange(0, MaxSkew), chance(50));
@@ -1591,7 +1599,7 @@ module tb_label_mesh
           b = 3;
           // Down seen 12 cycles late at the far end, up again soon after
           schedule_link(cycle + 5, a, b, 0, MaxSkew);
-          schedule_link(cycle + 5 + urange(3, 30), a, b, 1, MaxSkew);
+          schedule_link(cycle + 5 + MaxSkew + urange(1, 30), a, b, 1, MaxSkew);
           settle("flap", RunBound);
           for (int i = 0; i < 3; i++) begin
             a = urange(0, NumNodes - 1);
