@@ -237,12 +237,17 @@ package sr_tb_pkg;
     sr_ref_mesh  epoch_map[16];
     sr_ref_mesh  masked_map[16];
     bit          masked_valid[16];
+    int unsigned down_after[16][$];               // links that went down since the epoch started
     bit          epoch_known[16];
     int unsigned epoch_generation[16];
     int unsigned generation;
     sr_epoch_t   newest_epoch;
     longint      epoch_start_cycle[16];
     sr_epoch_t   advertised[MaxNodes];            // epoch in the last sideband word of each router
+    sr_ref_mesh  unmerged_map;
+    sr_epoch_t   merged_epoch;
+    longint      merge_cycle = -1;
+    int unsigned merge_nodes[$];
     bit          node_dead[MaxNodes];             // every link down and NI stopped
     bit          node_removed[MaxNodes];          // removal commanded, no new head
     int unsigned packet_records[MaxNodes][MaxPorts];
@@ -666,14 +671,16 @@ package sr_tb_pkg;
                                                             route.suspect);
     endfunction
 
-    // The labels of an epoch with the links that are down now cleared from
-    // the masks, as routers advertise them from the cycle a link is seen down
+    // The labels of an epoch with every link that went down since it started
+    // cleared from the masks. Routers clear them from the cycle a link is seen
+    // down, and a word kept from then keeps them clear after the link is back.
     function sr_ref_mesh masked(sr_epoch_t epoch);
       if (masked_valid[epoch]) return masked_map[epoch];
       masked_map[epoch] = new(num_dims, extent);
       foreach (epoch_map[epoch].faulty[i]) masked_map[epoch].faulty[i] = epoch_map[epoch].faulty[i];
       foreach (epoch_map[epoch].labels[i]) masked_map[epoch].labels[i] = epoch_map[epoch].labels[i];
-      foreach (fault_map.link_is_down[i]) masked_map[epoch].link_is_down[i] = fault_map.link_is_down[i];
+      foreach (epoch_map[epoch].link_is_down[i]) masked_map[epoch].link_is_down[i] = epoch_map[epoch].link_is_down[i];
+      foreach (down_after[epoch][i]) masked_map[epoch].link_is_down[down_after[epoch][i]] = 1;
       masked_valid[epoch] = 1;
       return masked_map[epoch];
     endfunction
@@ -943,16 +950,33 @@ package sr_tb_pkg;
       epoch_known[epoch] = 1;
       epoch_map[epoch] = snapshot();
       masked_valid[epoch] = 0;
+      down_after[epoch].delete();
       epoch_start_cycle[epoch] = cycle;
+      if (merge_cycle >= 0 && cycle - merge_cycle <= 20)
+        foreach (merge_nodes[i])
+          if (merge_nodes[i] == node) begin
+            epoch_map[merged_epoch] = unmerged_map;
+            masked_valid[merged_epoch] = 0;
+            $display("fault change at cycle %0d belongs to epoch %0d, not %0d", merge_cycle, epoch, merged_epoch);
+            break;
+          end
+      merge_cycle = -1;
       newest_epoch = epoch;
       $display("epoch %0d started at router %s, cycle %0d", epoch, node_str(node), cycle);
     endfunction
 
     // A fault change that a router sees before it has heard of the newest
     // epoch is merged into that epoch, because the router starts it too
+    // A router can start an epoch before its first word of it goes out, so
+    // the merge is undone when one of the trigger routers starts a newer
+    // epoch within a few cycles.
     function void fault_changed(int unsigned trigger_nodes[$]);
       foreach (trigger_nodes[i])
         if (advertised[trigger_nodes[i]] != newest_epoch && cycle - epoch_start_cycle[newest_epoch] < 400) begin
+          unmerged_map = epoch_map[newest_epoch];
+          merged_epoch = newest_epoch;
+          merge_cycle = cycle;
+          merge_nodes = trigger_nodes;
           epoch_map[newest_epoch] = snapshot();
           masked_valid[newest_epoch] = 0;
           $display("fault change at cycle %0d merged into epoch %0d", cycle, newest_epoch);
@@ -967,6 +991,11 @@ package sr_tb_pkg;
       if (fault_map.link_down(coords[node], sr_port_t'(port_index + 1)) == down) return;
       fault_map.set_link_down(coords[node], sr_port_t'(port_index + 1), down);
       foreach (masked_valid[e]) masked_valid[e] = 0;
+      if (down)
+        for (int e = 0; e < 16; e++) begin
+          down_after[e].push_back(node * MaxNetPorts + port_index);
+          down_after[e].push_back(far_node * MaxNetPorts + (port_index ^ 1));
+        end
       nodes.push_back(node);
       nodes.push_back(far_node);
       fault_changed(nodes);
@@ -1309,9 +1338,18 @@ package sr_tb_pkg;
     // WATCHDOGS
 
     function void watchdog();
-      if (outstanding > waived_count && cycle - last_progress > stall_limit)
+      if (outstanding > waived_count && cycle - last_progress > stall_limit) begin
+        foreach (inflight[id])
+          if (!packets[id].waived) begin
+            $display("stuck packet %0d from %s to %s class %0d ordered %0d, injected in cycle %0d, head at %s input %0d, route %s",
+                     id, node_str(packets[id].src), node_str(packets[id].dst), packets[id].msg_class,
+                     packets[id].ordered, packets[id].injected, node_str(packets[id].at_node), packets[id].arrive,
+                     route_str(packets[id].route));
+            break;
+          end
         sr_tb_log::fail($sformatf("no flit injected or ejected for %0d cycles with %0d packets outstanding",
                                   stall_limit, outstanding - waived_count));
+      end
       if (cycle % 512 == 0)
         foreach (inflight[id])
           if (!packets[id].waived && cycle - inflight[id] > e2e_timeout)
