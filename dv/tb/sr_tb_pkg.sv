@@ -1307,7 +1307,7 @@ package sr_tb_pkg;
                                 node_str(packets[id].at_node)));
               account(!packets[id].affected || packets[id].reported,
                       $sformatf("%s: lost and no record reports it", text));
-              $display("lost %s, reported", text);
+              $display("lost %s", text);
               lost++;
             end
             packets[id].state = PacketLost;
@@ -1316,7 +1316,7 @@ package sr_tb_pkg;
           end
         endcase
       end
-      $display("packets: %0d occupied a failed link, %0d lost and reported, %0d arrived poisoned, %0d arrived whole with an unconfirmed record",
+      $display("packets: %0d occupied a failed link, %0d lost, %0d arrived poisoned, %0d arrived whole with an unconfirmed record",
                affected_count, lost, poisoned, whole_unconfirmed);
       $display("packets to or from a dead node not delivered: %0d, sunk by routing failure: %0d, heads re-routed: %0d, ordered packets restored by the NI: %0d",
                excluded_count, sunk_count, reroutes_seen, ordered_restored);
