@@ -475,7 +475,7 @@ module sr_label_engine
       peers_ran_q <= 1'b0;
     end else begin
       if (!idle) settled_q <= '0;
-      else if (settled_min_d >= diameter_q) settled_q <= diameter_q;
+      else if (settled_min_d >= diameter_q) settled_q <= diameter_q + 1'b1;
       else settled_q <= settled_min_d + 1'b1;
       peers_ran_q <= idle && peers_ran_d;
     end
@@ -660,6 +660,9 @@ module sr_label_engine
 
   CountClearedOnStart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |=> count_q == '0);
+
+  SettledBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q <= diameter_q + 1'b1);
 
   SettledOnlyInIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !idle |=> settled_q == '0);

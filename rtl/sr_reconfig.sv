@@ -238,7 +238,7 @@ module sr_reconfig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) epoch_change_q <= 1'b1;
     else if (phase_q != EpochIdle) epoch_change_q <= 1'b1;
-    else if (settled_i == diameter_q) epoch_change_q <= 1'b0;
+    else if (settled_i == diameter_q + 1'b1) epoch_change_q <= 1'b0;
   end
 
   assign epoch_change_o = epoch_change_q;
