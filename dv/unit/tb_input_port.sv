@@ -321,7 +321,9 @@ module tb_input_port
     if (h.dst == upstream) h.dst = node;
     h.src = random_coords();
     h.ordered = chance(20);
-    h.epoch = sr_epoch_t'($urandom);
+    // A head older than the active epoch is re-routed, which this bench does not model, so
+    // heads carry the router's epoch or one up to seven newer
+    h.epoch = epoch + sr_epoch_t'($urandom_range(0, 7));
     h.age = chance(20) ? AgeMax : 4'(urange(0, 6));
     h.tag = 16'($urandom);
     h.route = ref_route(NumDims, node, extent, InPort, 1'b0, h.dst, plane, net, h.ordered, chance(10),
