@@ -25,6 +25,7 @@ Port 0 is the local port. Port ``1 + 2d`` is the plus direction of dimension ``d
 ``BufDepth``            32         32        flit slots per input buffer
 ``ReservedPerVc``       2          2         slots reserved for each VC
 ``LinkLatency``         10         10        W, one-way latency pin to pin in cycles
+``LinkSkew``            12         12        K, most cycles between the two ends seeing a link fall
 ``EjectDepth``          4          4         entries of each per-class eject queue
 ``RecordDepth``         16         16        fault record queue entries
 ``RefreshPeriod``       64         64        cycles between sideband refreshes
@@ -128,6 +129,8 @@ The link controller outside the block carries flits, credits and the sideband wo
 - Nothing is delivered to a router while its own ``link_up_i`` is low, and nothing is accepted from a sender after the sender's ``link_up_i`` falls. A flit or credit on the wire when the link dies can be lost.
 - Nothing sent before a link goes down is delivered after it comes back up.
 - The two ends can see ``link_up_i`` rise at different cycles.
+- The two ends see ``link_up_i`` fall within K = ``LinkSkew`` cycles of each other (K = 12), and neither end sees it rise again before both have seen it fall.
+- While a router is in reset, ``link_up_i`` is low at both ends of each of its links, and it rises again only after the reset has ended.
 
 A flit counts as sent only when it is on ``flit_o`` in a cycle where ``link_up_i`` of that port is high.
 
@@ -298,7 +301,7 @@ field          bits    meaning
 ``alive``      47:40   per network port of the sender, bit ``port - 1``: link up and neighbor not faulty
 ``stability``  53:48   stability count
 ``removal``    54      the sender is being removed
-``settled``    60:55   hops out to which every router is known to run the sender's epoch
+``settled``    60:55   one more than the hops out to which every router is known to run the sender's epoch
 ``reserved``   63:61   zero
 =============  ======  ==============================================================================
 
@@ -368,6 +371,7 @@ draining      route = target                    new labels are stable and new ro
 
 - A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and a change of the node-removal command, set or cleared. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``. The controller sees a ``link_up_i`` change one cycle after the pin and an ``OVERRIDE`` change in the cycle the new value reaches it.
 - A neighbor word whose epoch is newer than both ``target`` and ``active`` starts that epoch. A word more than seven epochs ahead of ``active`` waits until the router has run a later epoch. When the words of several ports are newer in one cycle, the newest epoch is started. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
+- A local trigger while ``target`` is already seven epochs ahead of ``active`` restarts labeling of ``target`` without a new number, so the serial comparison always holds between the two.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
 - Labels are stable when the stability count reaches the mesh diameter. The router then enters draining. A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again.
@@ -387,18 +391,18 @@ We add these rules for the input ports:
 
 - A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head rewound after its port went down (see Link down at the sender) is no longer allocated, and its bit is set again when its epoch is older than ``target``.
 - A re-route recomputes the route for this router with the arrival port of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. At the local input the head is re-routed as fresh.
-- The own word describes the route epoch in idle and draining. While labeling it already describes ``target``, so a head that needs a re-route then waits at the front of its VC, with no VC request, until the phase is draining or idle.
+- The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
 - The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the neighbor words of that epoch.
 
 Epoch-change indication
 -----------------------
 
-``epoch_change_o`` rises in the cycle after the router leaves idle and falls in the cycle after the router is idle and its own ``settled`` count equals the mesh diameter. While it is high, the local input takes no ordered head (a packet already started completes). An unordered head is taken as usual.
+``epoch_change_o`` rises in the cycle after the router leaves idle and falls in the cycle after the router is idle and its own ``settled`` count equals the mesh diameter plus one, so every router of the mesh runs the epoch. While it is high, the local input takes no ordered head (a packet already started completes). An unordered head is taken as usual.
 
 ``inject_ready_o`` is a register and cannot look at the offered flit. So while ``epoch_change_o`` is high, and in the first cycle after it falls, a channel between packets raises ``inject_ready_o`` only in the cycle after the NI offered an unordered head on it. The NI must therefore keep offering a head until it is taken.
 
-``epoch_change_o`` is high from reset until it first falls. A router's ``settled`` count is zero outside idle. In idle it is one more than the lowest ``settled`` among the last words from its live neighbors, counting as zero a neighbor whose word has another epoch, and it is capped at the diameter. A router with no live link advertises the diameter.
+``epoch_change_o`` is high from reset until it first falls. A router's ``settled`` count is zero outside idle. In idle it is one more than the lowest ``settled`` among the last words from its live neighbors, counting as zero a neighbor whose word has another epoch, and it is capped at the diameter plus one. A router with no live link advertises the diameter plus one.
 
 After reset
 -----------
@@ -406,6 +410,8 @@ After reset
 A router leaving reset has no epoch. It takes the first word on any live link as its epoch and labels it, and its local input takes no head until it has run that epoch. A router that has no live link for ``4 * RefreshPeriod`` cycles after reset runs epoch 0 alone.
 
 A router without an epoch sends no word, so in a mesh that leaves reset together nobody would send first. A router therefore also starts epoch 0 when it has received no word in ``2 * RefreshPeriod`` cycles during which at least one of its links was up, and labels it with its neighbors like any epoch. A neighbor that holds an epoch sends on a link within ``RefreshPeriod`` cycles of the link coming up, so a router that joins a running mesh hears it before this limit.
+
+A router whose links are all down marks its epoch as alone. While alone it adopts the epoch of the first word it receives on a link that comes up, whatever the serial comparison says, and the mark is cleared. The adoption is a join, as after reset: ``active``, ``target`` and ``route`` all take the adopted epoch, the router labels it, and it runs it as its next epoch without a new number. This keeps a router that was cut off, or reset while the mesh moved on, from ending exactly eight epochs away from its neighbors, where neither epoch is newer than the other.
 
 Until its first run a router keeps ``active``, ``target`` and ``route`` equal to the epoch it is joining. It shows phase labeling, then draining, and a trigger or a newer neighbor epoch moves all three epochs together. Link changes before the router has an epoch are no triggers. An epoch adopted while alone is joined in the same way: all three epochs take it, and the local input takes no head until the router has run it. A local trigger in the cycle of the adoption starts the adopted epoch plus one instead.
 
@@ -424,7 +430,7 @@ The input VC sees ``port_up`` of its output port through a register, so it acts 
 - A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
 - A waiting head does not request a candidate whose port is down, and prefers the other candidate.
 
-The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency`` cycles before the link fell, because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
+The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency + LinkSkew`` cycles before the link fell (22 cycles), because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
 
 Link down at the receiver
 -------------------------
@@ -433,14 +439,14 @@ In the first cycle in which ``link_up_i`` of an input port is low, every input V
 
 A head whose tail has not arrived when its link falls is truncated in the same way, whether or not it has been allocated.
 
-The poisoned tail is read through the switch like any flit of its VC, and returns no credit. A packet being sunk (routing failure or cut) whose tail will not arrive ends with its last flit received. The VC's credit-init bit stays low until its poisoned tail has been sent and its truncation record taken, so the next packet on the VC never needs a second truncation record while the first waits.
+The poisoned tail is read through the switch like any flit of its VC, and returns no credit. A packet being sunk (routing failure or cut) whose tail will not arrive ends with its last flit received. The VC's credit-init bit stays low until its poisoned tail has left the VC (sent, or dropped because the packet is sunk or cut) and its truncation record has been taken, so the next packet on the VC never needs a second truncation record while the first waits.
 
 Node removal
 ------------
 
 Setting the removal command (``REMOVAL`` bit 0) makes the router advertise ``removal`` in its word and starts an epoch. Its neighbors then count it as faulty. Its local input takes no new head (a packet already started completes), and it keeps forwarding everything it holds. The removal is complete, and ``REMOVAL`` bit 1 and the ``REMOVED`` interrupt status bit are set, once the router runs an epoch started after the command, every live neighbor's word shows that epoch or a newer one as run (``settled`` at least 1), and since then no input VC has held a flit and no output VC has been held for ``2 * LinkLatency + 8`` cycles in a row. Clearing the command ends the removal and starts another epoch.
 
-The controller counts a cycle toward the ``2 * LinkLatency + 8`` when the active epoch was started while the command was set, the last word from every live neighbor has the active epoch with ``settled`` at least 1, and every port reports itself empty. A port is empty when none of its input VCs holds a flit or an output VC. Any other cycle restarts the count. Bit 1 stays set until the command is cleared, and while the command is set the local input takes no new head.
+The controller counts a cycle toward the ``2 * LinkLatency + 8`` when the active epoch was started while the command was set, the last word from every live neighbor has the active epoch with ``settled`` at least 1, and every port reports itself empty. A port is empty when none of its input VCs holds a flit or an output VC. Any other cycle restarts the count. Bit 1 stays set until the command is cleared, and while the command is set the local input takes no new head. A clear of the command whose access phase falls in the cycle the removal completes wins, so neither bit 1 nor ``REMOVED`` is set.
 
 Fault records
 -------------
