@@ -81,8 +81,12 @@ def main():
     for path in options.files:
         with open(os.path.join(ROOT, path)) as handle:
             lines = handle.read().split("\n")
+        # A line whose text repeats in its file cannot be followed when lines move
+        counts = {}
+        for text in lines:
+            counts[text.strip()] = counts.get(text.strip(), 0) + 1
         for number, text in enumerate(lines[:assertion_start(lines)], 1):
-            if candidate(text) and (path, str(number)) not in taken:
+            if candidate(text) and counts[text.strip()] == 1 and (path, str(number)) not in taken:
                 (control if CONTROL.search(text) else data).append(f"{path}:{number}")
 
     def draw(pool, count):
