@@ -20,6 +20,7 @@ testbench                 what it does
 ``tb_input_port``         one network input port against a modeled link partner, allocators and downstream
 ``tb_alloc``              the VC and switch allocators together, random and directed
 ``tb_regs``               the APB register block against its own register model and a modeled reconfiguration controller
+``tb_label_mesh``         one label engine and reconfiguration controller per node of a 4x4x4, 3x3x3 or 3x3x3x3 mesh, sideband links per the link contract
 ``tb_mesh``               the 4x4x4 mesh of 64 routers or the 3x3x3x3 mesh of 81, with link partners, NI models and monitors
 ========================  ==================================================================================================
 
@@ -52,6 +53,19 @@ test                              purpose
 ``o3_back_to_back``               short packets queued behind a blocked head in one VC
 ``backpressure``                  random eject ready everywhere at moderate load
 ``reset_traffic``                 reset of the whole mesh in mid-traffic, then traffic again
+``label_*``                       join after reset, link down at interior, edge and corner links, node faults, two adjacent nodes, override, removal, skewed and repeated flaps, triggers while labeling and draining, a drain bit held, one router reset, random link changes; labels and masks against the model's fixpoint, epoch order, phase rules, the indication and the refresh bound
+``reconfig_record_queue*``        records offered by every port in one cycle, overflow, pop while pushing, epoch-change records
+``link_down_3d_*``, ``_4d_*``     a link at an interior, edge or corner position goes down at 50% load: cycles until every router runs the new epoch, lost packets each reported by a record
+``fault_header_two_hops_past``    a link fails while a worm's header is two hops past it
+``fault_next_to_destination``     a dead hd link beside the destination forces a deroute in the last plane
+``fault_edge_corner``             faults on a corner link, an edge link and a corner node in turn
+``two_adjacent_nodes``            two neighboring nodes fail in the same cycle
+``ordered_epoch_change``          ordered flows across two link failures, with the NI waiting for acknowledgements while ``epoch_change_o`` is high
+``trigger_during_labeling``, ``trigger_during_drain``  a second fault while routers label or drain the first
+``node_removal_mid_traffic``      the node-removal command under traffic, the removal-complete bit and interrupt
+``link_down_every_flit``          worms of 1, 2, 5 and 17 flits cut at every flit position, with the flit unsent on the pins or lost on the wire
+``link_flap_skewed``              link flaps with the far end up to 12 cycles late or early, and a short bounce
+``three_faulty_nodes_3d``         uniform random traffic with three faulty nodes, accepted throughput per live node
 ================================  =================================================================================================
 
 Throughput
@@ -84,7 +98,7 @@ Stall accounting
 
 Credits are counted at the sender's pins, one cycle ahead of its credit input register, and heads of sunk packets are left out. The credit stall does not cover heads that wait for an output VC.
 
-The figures below are the first measurement (``make test TESTS=uniform_3d_seed21``), taken as a baseline before any change aimed at throughput. Credit stalls, held heads and eject idle cycles are counts per router over the 2,000-cycle window. The excess mean is over all heads, the pool mean over all input buffers and cycles, and the maxima are over all routers.
+The figures below are the first measurement (``make test TESTS=uniform_3d_seed21``), taken with the sender's limit on each VC's pool share already in place and before any other change aimed at throughput. Credit stalls, held heads and eject idle cycles are counts per router over the 2,000-cycle window. The excess mean is over all heads, the pool mean over all input buffers and cycles, and the maxima are over all routers.
 
 ====  ========  ============  ==========  ============  ===========  ==========  =========  ========  ===============
 load  accepted  excess mean   excess max  credit stall  inject held  eject idle  pool mean  pool max  cut utilization
@@ -118,20 +132,48 @@ In 3D they are the y links of the two z faces and the z links of the top y row. 
 Protocol model
 ==============
 
-The label and epoch protocol was model-checked in rumur (``make model``, outside CI). The sizes, results and what each model leaves out are in the specification under "Protocol model". The findings that must become tests once the label engine and the reconfiguration controller exist:
+The label and epoch protocol was model-checked in rumur (``make model``, outside CI). The sizes, results and what each model leaves out are in the specification under "Protocol model". Its findings became these tests:
 
-- A link flap seen 12 cycles late at the far end starts four epochs, so a 3-bit epoch cannot be compared. The test is a flap with skewed link-up at both ends, checking that every router reaches the newest epoch.
-- If the far end of a dead link never sees it go down, every router's rounds wait on it. The test bounds far-end detection at the link contract's maximum and checks the 3,000-cycle target.
-- A router whose every link is down becomes stable after diameter rounds with no words.
+- A link flap seen 12 cycles late at the far end starts four epochs, so a 3-bit epoch cannot be compared: ``label_3d_flap_skewed``, ``label_4d_flap_skewed``, ``label_*_flap_repeated`` and ``link_flap_skewed``.
+- If the far end of a dead link never sees it go down, every router's rounds wait on it. The link contract now bounds the fall skew at 12 cycles, and the label tests drop the far end up to 12 cycles late.
+- A router whose every link is down becomes stable after diameter rounds with no words: ``label_3d_node_fault`` and ``label_4d_node_fault`` cut a node off.
 - Counting a round on any fresh word, counting a parked head in the drain count, and a missing bypass of the kept neighbor words were each planted in a copy of a model and caught.
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on three harnesses in ``dv/formal``. Each harness drives the unit's ports with free inputs restricted to what its neighbors in the router can offer, and states its properties as clocked assertions of one expression. The same properties are concurrent SVA inside the units, so every simulation checks them too.
+
+=====================  ================================================================================  ===================================
+harness                property                                                                          proof
+=====================  ================================================================================  ===================================
+``fv_alloc``           every output VC granted to at most one input VC, only when free, and ``alloc_o``  unbounded (k-induction), 3D and 4D
+                       matching the grants; one flit per output port and one read per input port, each
+                       from a request that had credit
+``fv_output_port``     the receiver's buffer is never overrun and no VC holds more than the largest      bounded, 20 cycles, on a 16-flit
+                       pool share the rule allows, with link drops and credit-init at any cycle;        buffer with W = 2, enough to fill it
+                       no flit leaves while the link is down                                            from reset
+``fv_reconfig``        a draining router with stable labels, no drain bit and no new trigger runs the    unbounded (PDR)
+                       target epoch in the next cycle; the route epoch is active while labeling and the
+                       target otherwise; active only moves to the target; one record taken per cycle;
+                       the record count within the queue
+=====================  ================================================================================  ===================================
+
+Each harness was checked once against a planted fault in a copy (an allocator that grants a VC that is not free, a pool share scale of 3, a run that waits for an extra condition), and each failed as it should.
+
+Coverage
+========
+
+``make coverage`` rebuilds every testbench with Verilator's line and user coverage, runs the whole test list, and reports line and branch coverage of ``rtl/`` from the merged data against the 90% target. It is not part of CI yet.
 
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds the one-line faults (deliberate test bugs) for the units whose own tests pass, each applied to a copy and run against the test named in its row by ``make mutants``.
+``dv/mutants/mutants.tsv`` holds the one-line faults (deliberate test bugs) for the units whose own tests pass, each applied to a copy and run against the test named in its row by ``make mutants``. ``draw_mutants.py`` draws only lines whose text is unique in their file, so that a row can follow its line when the file changes. Rows whose lines are gone were retired, and their numbers are not reused.
 
 Not yet done
 ============
 
-- Coverage, formal proofs (one-hot grants, credit bounds, drain progress) and the layout are not set up.
-- No test cuts a link, bounces a link with packets in the buffers, or changes an epoch, because link-down handling, the label engine and the reconfiguration controller are not built.
+- The output port, the crossbar, the local input and output have no testbench of their own, so the mutant table has no rows for them and holds fewer than the 30 rows the requirements ask for.
+- Coverage is not run in CI.
+- The layout (``make pnr``) is not set up.

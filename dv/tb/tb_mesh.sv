@@ -671,6 +671,24 @@ module tb_mesh;
     links_up(skew);
     // Wait for credit-init and a sideband word on every port
     wait_cycles(settle);
+    // Ordered injection is held until every router has joined and dropped its
+    // epoch-change indication, so scenarios start from there
+    wait_indication_low(8000);
+  endtask
+
+  task automatic wait_indication_low(longint budget);
+    longint start;
+    bit     high;
+    start = cycle;
+    forever begin
+      high = 0;
+      for (int n = 0; n < node_count; n++) if (epoch_change[n] === 1'b1) high = 1;
+      if (!high) break;
+      if (cycle - start > budget)
+        sr_tb_log::fail($sformatf("epoch-change indication still high %0d cycles after reset",
+                                  budget));
+      wait_cycles(1);
+    end
   endtask
 
   task automatic drain(longint budget);

@@ -3,37 +3,41 @@
 Summerland-RTR is a wormhole router for 3D and 4D meshes of up to 16 nodes per dimension. It sits between a package's neighbor links and its network interface, carries 128-bit flits in two message classes of two virtual channels each, and routes adaptively with the two-virtual-channel planar-adaptive scheme and the planar-network (PN) fault model of the planar adaptive fault-tolerant routing paper. One RTL gives a 3D build (7 ports) and a 4D build (9 ports) from the configuration struct `sr_pkg::sr_cfg_t`.
 
 ```
-                 sideband words (labels, usable and alive masks)
-                              |
+     sideband_i/o (epoch, labels, usable, alive, settled)       APB, irq
+            |                                                      |
+   +-----------------+   epoch state, port up   +---------------+  +-----------+
+   | label engine    |------------------------->| reconfig ctrl |--| APB regs  |
+   | PN labels, banks|<------ start, run -------| epochs, drain |  | records,  |
+   +-----------------+                          | record queue  |  | counters  |
+            | neighbor and own words            +---------------+  +-----------+
+            v                                        ^ drain, records
   flit_i/credit_o  +--------------------+   +-----------+   +---------------+  flit_o/credit_i
   ---------------->| input port x N     |-->|           |-->| output port   |---------------->
-                   | 32-flit shared buf |   | crossbar  |   | x N, credits  |
-  inject (2 class) | local input + RC   |   |           |   | local output  | eject (2 class)
-  ---------------->| next-hop RC x 2    |-->|           |-->| eject queues  |---------------->
-                   +--------------------+   +-----------+   +---------------+
-                        |        ^               ^
-                        v        |               |
-                   +--------------------------------+      +-----------+
-                   | VC allocator | switch allocator |      | APB regs  |<--> APB, irq
-                   +--------------------------------+      +-----------+
+                   | 32-flit shared buf |   | crossbar  |   | x N, credits, |
+  inject (2 class) | local input, RC,   |   |           |   | pool share,   | eject (2 class)
+  ---------------->| next-hop RC x 2,   |-->|           |-->| sent history  |---------------->
+                   | re-route RC        |   +-----------+   | eject queues  |
+                   +--------------------+         ^         +---------------+
+                        |        ^                |
+                        v        |                |
+                   +----------------------------------+
+                   | VC allocator | switch allocator  |
+                   +----------------------------------+
 ```
 
-The specification is `doc/interface.rst`. The design review and its coverage are in `doc/design_review.rst`, and the verification notes in `doc/verification.rst`.
+The specification is `doc/interface.rst`. The design reviews and what covers each finding are in `doc/design_review.rst`, and the verification notes in `doc/verification.rst`. Software sees the block through `rtl/sr_regs.h`.
 
 ## Features
 
 - Four-stage pipeline: pin register, buffer write and head decode, VC and speculative switch allocation with the next-hop route computed for both candidates, buffer read and crossbar into the output register.
 - Lookahead routing over the planes xy and zy (3D) or xy, yz and zw (4D), split into increasing and decreasing networks with the paper's VC assignment, plus the deroute, two escapes and a destination check that reaches a destination behind one dead link.
-- 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, per-VC linked lists and credit-init per VC and for the pool.
+- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch.
+- Link-down handling: worms cut at the sender, poisoned tails at the receiver, unsent heads re-routed from their own slots, heads re-routed when every candidate port is down, and a fault record for each packet that occupied the failed link.
+- Node removal, fault map override, and an epoch-change indication that holds ordered injection while routers change epoch.
+- 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, credit-init per VC and for the pool, and a sender-side limit on each VC's share of the pool.
 - Separable VC allocator restricted to the packet's class, separable input-first switch allocator with speculation, age as a priority mask in front of one round-robin arbiter.
 - Local port with one valid/ready channel per class in each direction and per-class eject queues.
-- APB register block with identity, straps, link state and per-port flit counters.
-
-## Not yet built
-
-- The label engine and the reconfiguration controller. Until they exist, each router advertises every live neighbor as safe, from its link state alone, and stays in epoch 0. `epoch_change_o` is held low.
-- Link-down handling in the ports: worm cuts, poisoned tails, re-route of unsent heads and fault records.
-- The interrupt sources, fault map override, node removal and fault record registers. `irq_o` is held low.
+- APB registers: identity, straps, epoch and labels, link state, fault map override, node removal, fault record queue with pop and overflow count, per-port flit and error counters, interrupt status and enable.
 
 ## Running
 
@@ -42,13 +46,15 @@ The specification is `doc/interface.rst`. The design review and its coverage are
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | builds the Verilator testbenches and runs every test in `dv/tests/*.list` |
+| `make formal` | SymbiYosys proofs of the allocators, the output port's credits and the reconfiguration controller's drain |
+| `make coverage` | every test again with Verilator coverage, and line and branch coverage of `rtl/` against 90%, outside CI |
 | `make synth` | OpenROAD flow synthesis of the 3D build on ASAP7 and a timing report at 1.875 ns |
 | `make model` | rumur models of the label and epoch protocol, outside CI (installs the Debian package `rumur` when missing) |
 | `make mutants` | runs the mutant table against its tests |
 
-Test command: `make lint elab test mutants`
+Test command: `make lint elab test formal mutants`
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
 ## Measured results
 
