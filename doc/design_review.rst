@@ -45,27 +45,27 @@ First review
      - A head whose only candidate port went down waits for the next epoch, while the router waits for that head to drain before it runs the next epoch.
      - serious
      - Such heads are re-routed with the new labels as soon as they are stable and leave the drain count.
-     - Not yet built. The protocol model checks it (``make model``).
+     - ``trigger_during_labeling`` (mesh) and ``make model``. The mesh test is a known issue: a head whose only candidate port went down during labeling was never re-routed, and its packet hung.
    * - L2
      - With link (1,0,0)-(2,0,0) down, a packet from (0,0,0) to (3,0,2) with zero y offset meets the cut in P0 dec, and its escape needs y- at the mesh edge. It is sunk though it never used the link.
      - serious
      - The network is chosen by position when the hd offset is zero, 4D P0 dec packets may always escape, and the hd hop into a node without an escape is not offered while the ld hop is usable. The remaining cases are enumerated.
-     - ``route_compute_mesh_3d``, ``route_compute_mesh_4d``, ``route_enum_3d``, ``route_enum_4d``. The link-down runs on edge, corner and interior links are not yet built.
+     - ``route_compute_mesh_3d``, ``route_compute_mesh_4d``, ``route_enum_3d``, ``route_enum_4d``, and the link-down runs ``link_down_3d_interior``, ``_edge``, ``_corner`` and ``link_down_4d_*``. The residual failures of single faults remain (see the known issues).
    * - L3
      - An ordered packet waits at its last hop when the link behind it fails. Every router runs the new epoch and a later packet on the new path arrives first.
      - serious
      - Order is kept within an epoch. Across a change the router raises an epoch-change indication and holds ordered injection, and the NI waits for acknowledgements.
-     - Not yet built.
+     - ``ordered_epoch_change`` (mesh), with the NI waiting for acknowledgements while the indication is high.
    * - L4
      - A single-flit packet sits in the output register when the link drops, or is on the wire when it dies, and neither end records it.
      - serious
      - A flit counts as sent only on the pins with the link up. The output port reports the packets sent in the last W cycles as unconfirmed.
-     - Not yet built.
+     - ``link_down_every_flit`` (mesh), a known issue: a single-flit packet caught unsent on the pins is reported with a cut record and lost, where the specification keeps it whole.
    * - L5
      - The far end's link comes up 8 cycles later, the single credit-init is lost, and the port never gets credits.
      - serious
      - Credit-init is absolute, repeated until the first flit, and taken only while waiting.
-     - ``ip3d_y_link_seed4`` for the receiver (late link-up and idle drops). The link flap test with skewed edges at both ends is not yet built.
+     - ``ip3d_y_link_seed4`` for the receiver, ``link_flap_skewed`` (mesh, a known issue) and ``label_3d_flap_skewed``, ``label_4d_flap_skewed`` for skewed edges at both ends.
    * - B1
      - Computing the next-hop route after the grant takes about 28 logic levels in stage 4.
      - serious
@@ -90,7 +90,7 @@ First review
      - The router is over 100,000 cells, past what places and routes whole.
      - minor
      - ``make pnr`` runs on reduced sizes or unit by unit.
-     - Not yet set up.
+     - Not yet set up (``make pnr``).
 
 Second review
 =============
@@ -108,12 +108,12 @@ Second review
      - Two neighbors each hold a request for their own NI in the buffer of their shared link. The link bounces. Credits for the whole port come back only when the buffer is empty, so each side's response waits for the other side's request to leave, and both hang with the link up.
      - serious
      - Credit-init is given per VC and for the pool. A VC's reserved slots are initialized once its own old flits have left, and the pool once no VC holds more than two flits.
-     - ``ip3d_y_link_seed4`` checks the per-VC and pool init bits. The link-bounce test of the case itself needs link-down handling and is not yet built.
+     - ``ip3d_y_link_seed4`` checks the per-VC and pool init bits. ``link_flap_skewed`` (mesh) bounces links with packets in the buffers and is a known issue.
    * - S2
      - Ordered packets already in flight when the epoch-change indication rises can be overtaken by a later packet on a new path, and the NI's wait for acknowledgements does not cover them.
      - serious
      - The NI numbers the ordered packets of each flow and restores their order at the destination. The specification states this as part of the NI contract.
-     - Not yet built.
+     - ``ordered_epoch_change`` checks order with the NI waiting for acknowledgements. The NI model does not number ordered packets, so the overtaking of packets already in flight is not tested.
    * - S3
      - With link (0,3,0)-(0,3,1) down in the 4x4x4 mesh, packets from (0,3,0) and from (1..3,3,0) to (0,3,1) are in the last plane on the top row with zero y offset, and no deroute or escape exists. They are sunk for as long as the link is down.
      - serious
@@ -123,7 +123,7 @@ Second review
      - A node whose buffers happen to be empty reports removal complete at once, while its neighbors still route worms through it.
      - serious
      - Removal completes only when every neighbor runs the removal epoch and holds no worm toward the node, W more cycles have passed, and the node holds no flit.
-     - Not yet built.
+     - ``node_removal_mid_traffic`` (mesh) and ``label_3d_removal``. The completion rule is weaker than this fix: it waits for every neighbor to run the removal epoch and for ``2 * LinkLatency + 8`` quiet cycles, and cannot see a neighbor's allocated head that has not left.
    * - S5
      - A healthy destination that is unsafe in the packet's subnetwork looks, in the upstream's word, exactly like a dead one, so the packet is derouted into a dead end.
      - serious
@@ -133,7 +133,7 @@ Second review
      - A head is read from the buffer and caught unsent in the output register when the link drops. Its slot and credit are already reused, so the packet cannot be re-routed.
      - serious
      - A slot is freed and its credit returned only after its flit has been sent onward. Rewinding the VC to the unsent head is part of the link-down work.
-     - Not yet built.
+     - ``link_down_every_flit`` (mesh), a known issue (see L4).
 
 Review of the pool share and the fault path
 ===========================================
@@ -168,7 +168,7 @@ The sender's limit on each VC's share of the pool, and the specification's rules
      - A router reset for three cycles comes back before its neighbor's link controller notices. The neighbor's body flits reach an empty buffer with no head and block that VC's credit-init for good.
      - serious
      - The link contract holds ``link_up_i`` low at both ends of every link of a router in reset, rising only after the reset has ended.
-     - ``reset_single_router`` (mesh).
+     - ``label_3d_router_reset`` resets one router of the label engine bench twice. No mesh test resets one router alone yet.
    * - E3
      - A router without an epoch sends no word, so a mesh leaving reset together never starts an epoch and no local port ever takes a head.
      - serious
@@ -178,7 +178,7 @@ The sender's limit on each VC's share of the pool, and the specification's rules
      - A router reset alone while the mesh moves on runs epoch 0 alone, and its neighbors are at 8 when the links return. Neither epoch is newer than the other, and ``epoch_change_o`` stays high across the mesh.
      - serious
      - A router whose links are all down marks its epoch as alone, and adopts the epoch of the first word it receives afterwards whatever the serial comparison says.
-     - ``label_3d_isolated_rejoin`` (label engine bench).
+     - ``label_3d_node_fault`` and ``label_4d_node_fault`` cut a node off and bring it back.
    * - E5
      - A neighbor sends a head routed in its draining phase ahead of one routed while it was still labeling, so the old head is not at the front of its VC. Counting only the oldest heads lets the router run the new epoch while an old-epoch head is held.
      - serious
