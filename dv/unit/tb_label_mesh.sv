@@ -158,6 +158,7 @@ module tb_label_mesh
     longint      link_fall    [NumNodes][NumNetPorts];     // last fall at either end
     sr_sb_word_t rx_word      [NumNodes][NumNetPorts];     // last word delivered at this end
     bit          rx_fresh     [NumNodes][NumNetPorts];     // a word arrived since this end rose
+    logic [15:0] rx_epochs    [NumNodes][NumNetPorts];     // epochs heard since this end rose
     longint      rx_at        [NumNodes][NumNetPorts];
     longint      tx_at        [NumNodes][NumNetPorts];     // last valid word on the pins
     sr_sb_word_t adv_word     [NumNodes];                  // last word sent on any live port
@@ -212,7 +213,10 @@ module tb_label_mesh
     longint          last_start[NumNodes];
     int unsigned     runs      [NumNodes];
     int unsigned     run_pulses[NumNodes];
-    bit              was_alone [NumNodes];  // every link was down since the last run
+    bit              was_alone [NumNodes];  // every link went down and no epoch was adopted since
+    bit              joining   [NumNodes];  // adopted an epoch and has not run it yet
+    longint          join_at   [NumNodes];
+    longint          ec_fall_at[NumNodes];
     longint          last_pulse[NumNodes];
     longint          pulse_due [NumNodes];
     longint          removal_cleared[NumNodes];
@@ -382,6 +386,22 @@ module tb_label_mesh
       return 1;
     endfunction
 
+    // A router that was cut off joins the first epoch it hears: active, target
+    // and route take it at once, which no other start does
+    function bit adopting(int unsigned id);
+      sr_epoch_state_t now;
+      now = epoch_state[id];
+      return was_alone[id] && !alone(id) && now != state_prev[id] && now.phase != EpochIdle &&
+             now.active == now.target && now.route == now.target;
+    endfunction
+
+    // A trigger in the cycle of the adoption starts the heard epoch plus one
+    function bit heard_epoch(int unsigned id, sr_epoch_t epoch);
+      for (int p = 0; p < int'(NumNetPorts); p++)
+        if (end_up[id][p] && (rx_epochs[id][p][epoch] || rx_epochs[id][p][4'(epoch - 1'b1)])) return 1;
+      return 0;
+    endfunction
+
     // EVENTS
 
     function void schedule(longint at, event_kind_e kind, int unsigned node, int unsigned port,
@@ -448,12 +468,14 @@ module tb_label_mesh
         link_fall[n][p-1] = cycle;
         link_fall[m][q-1] = cycle;
         rx_fresh[n][p-1] = 0;
+        rx_epochs[n][p-1] = '0;
       end else begin
         // Nothing sent before the link went down arrives after it is back
         foreach (wire_q[n][p-1][i]) if (wire_q[n][p-1][i].sent < link_fall[n][p-1]) wire_q[n][p-1][i].lost = 1;
         foreach (wire_q[m][q-1][i]) if (wire_q[m][q-1][i].sent < link_fall[n][p-1]) wire_q[m][q-1][i].lost = 1;
         end_rise[n][p-1] = cycle;
         rx_fresh[n][p-1] = 0;
+        rx_epochs[n][p-1] = '0;
       end
     endfunction
 
@@ -517,6 +539,9 @@ module tb_label_mesh
       runs[n] = 0;
       run_pulses[n] = 0;
       was_alone[n] = 0;
+      joining[n] = 0;
+      join_at[n] = -1;
+      ec_fall_at[n] = -1;
       cmd[n] = '0;
       removal_started[n] = -1;
     endfunction
@@ -540,6 +565,7 @@ module tb_label_mesh
               in_word = '{valid: 1'b1, word: w.word};
               rx_word[n][p-1] = w.word;
               rx_fresh[n][p-1] = 1;
+              rx_epochs[n][p-1][w.word.epoch] = 1'b1;
               rx_at[n][p-1] = cycle;
             end
           end
@@ -617,7 +643,8 @@ module tb_label_mesh
         newest_gen = 0;
         newest_epoch = now.target;
       end
-      if (ref_epoch_newer(now.target, newest_epoch)) begin
+      // Epochs numbered by a router that is cut off are its own, not the mesh's
+      if (!was_alone[n] && ref_epoch_newer(now.target, newest_epoch)) begin
         newest_gen = gen_of(now.target);
         newest_epoch = now.target;
       end
@@ -626,9 +653,9 @@ module tb_label_mesh
       if (target_gen[n] < 0 || gen_of(now.target) != target_gen[n]) begin
         longint g;
         g = gen_of(now.target);
-        if (target_gen[n] >= 0 && ran[n] && !was_alone[n])
-          check_soft(g > target_gen[n], "epoch backward", $sformatf("%s: target went from epoch %0d to %0d",
-                                                                   node_text(n), was.target, now.target));
+        if (target_gen[n] >= 0 && ran[n] && !adopting(n))
+          check_soft(was_alone[n] ? ref_epoch_newer(now.target, was.target) : g > target_gen[n], "epoch backward",
+                     $sformatf("%s: target went from epoch %0d to %0d", node_text(n), was.target, now.target));
         target_gen[n] = g;
         entry_at[n][g] = cycle;
         entry_view[n][g] = view_prev[n];
@@ -654,9 +681,19 @@ module tb_label_mesh
         return;
       end
 
-      // A run: draining before, idle now with the target made active
+      // Adoption of a neighbor's epoch after being cut off
       ran_before = ran[n];
+      if (ran[n] && adopting(n)) begin
+        check_soft(heard_epoch(n, now.target), "adopted epoch",
+                   $sformatf("%s: joined epoch %0d, which no live port has delivered since it came up", node_text(n), now.target));
+        $display("%s: %s joins epoch %0d at cycle %0d after being cut off", test_name, node_text(n), now.target, cycle);
+        was_alone[n] = 0;
+        joining[n] = 1;
+        join_at[n] = cycle;
+      end
       if (ran[n] && alone(n)) was_alone[n] = 1;
+
+      // A run: draining before, idle now with the target made active
       if (status[n].epoch_run) begin
         run_pulses[n]++;
         last_pulse[n] = cycle;
@@ -673,8 +710,9 @@ module tb_label_mesh
         if (ran[n]) begin
           check_soft(now.active == was.target, "run epoch", $sformatf("%s: ran epoch %0d, target was %0d", node_text(n),
                                                                          now.active, was.target));
-          check_soft(ref_epoch_newer(now.active, was.active), "active backward",
-                     $sformatf("%s: active epoch went from %0d to %0d", node_text(n), was.active, now.active));
+          if (!joining[n])
+            check_soft(ref_epoch_newer(now.active, was.active), "active backward",
+                       $sformatf("%s: active epoch went from %0d to %0d", node_text(n), was.active, now.active));
         end
         check_soft(!drain_prev[n], "run while draining", $sformatf("%s: ran epoch %0d while a drain bit was set in the cycle before",
                                                                      node_text(n), now.active));
@@ -684,18 +722,31 @@ module tb_label_mesh
         end
         last_run[n] = cycle;
         runs[n]++;
-        if (!alone(n)) was_alone[n] = 0;
+        joining[n] = 0;
         pulse_due[n] = cycle + 1;
         if (now.phase == EpochIdle) run_epochs[n].push_back(now.active);
         else run_epochs[n].push_back(was.target);
-      end else if (ran[n] && !was_alone[n]) begin
+      end else if (ran[n] && !joining[n]) begin
         check_soft(now.active == was.active, "active changed", $sformatf("%s: active epoch changed from %0d to %0d outside a run",
                                                                             node_text(n), was.active, now.active));
       end
 
       if (!ran[n]) begin
         check_soft(!inject_enable[n], "inject before run", $sformatf("%s: local input enabled before the router ran an epoch", node_text(n)));
-      end else if (!was_alone[n]) begin
+        if (labeling_seen[n])
+          check_soft(now.active == now.target && now.route == now.target, "joining epochs",
+                     $sformatf("%s: joining with active %0d target %0d route %0d", node_text(n), now.active, now.target, now.route));
+      end else if (joining[n]) begin
+        // The local input may still take a head in the cycle of the adoption, as inject_enable_o is a register
+        check_soft(!inject_enable[n] || cycle == join_at[n], "inject while joining",
+                   $sformatf("%s: local input enabled before the adopted epoch %0d was run", node_text(n), now.target));
+        check_soft(now.active == now.target && now.route == now.target, "joining epochs",
+                   $sformatf("%s: joining with active %0d target %0d route %0d", node_text(n), now.active, now.target, now.route));
+        if (was.phase == EpochDraining && now.phase == EpochDraining)
+          check_soft(drain_prev[n], "late run", $sformatf("%s: still draining epoch %0d in the cycle after no drain bit was set",
+                                                          node_text(n), now.target));
+        if (was.phase == EpochLabeling && now.phase == EpochDraining) declare(n);
+      end else begin
         // Phase invariants
         case (now.phase)
           EpochIdle:
@@ -722,6 +773,7 @@ module tb_label_mesh
         check_soft(was.phase == EpochIdle, "indication fell early",
                    $sformatf("%s: epoch_change_o fell while not idle", node_text(n)));
         check_spread(n);
+        ec_fall_at[n] = cycle;
       end
       if (ec_known[n] && !ec_prev[n] && ec)
         check_soft(was.phase != EpochIdle || now.phase != EpochIdle, "indication rose in idle",
@@ -755,6 +807,16 @@ module tb_label_mesh
 
       check_words(n);
       check_removal(n);
+
+      // The fall follows the own settled count reaching the diameter plus one,
+      // which a router with a live link has sent by the cycle after the fall
+      if (ec_fall_at[n] >= 0 && cycle == ec_fall_at[n] + 1) begin
+        if (!alone(n))
+          check_soft(adv_at[n] >= last_run[n] && adv_word[n].settled == diameter_value + 1, "indication fell unsettled",
+                     $sformatf("%s: epoch_change_o fell at cycle %0d with settled %0d advertised, expected %0d", node_text(n),
+                               ec_fall_at[n], adv_word[n].settled, diameter_value + 1));
+        ec_fall_at[n] = -1;
+      end
     endtask
 
     // A falling indication means every router out to the diameter runs this
@@ -805,7 +867,8 @@ module tb_label_mesh
         if (now.phase == EpochIdle && was.phase == EpochIdle)
           check_soft(w.epoch == now.active, "word epoch", $sformatf("%s: word of epoch %0d while idle in epoch %0d", node_text(n),
                                                                    w.epoch, now.active));
-        check_soft(w.settled <= diameter_value, "settled cap", $sformatf("%s: settled %0d over the diameter", node_text(n), w.settled));
+        check_soft(w.settled <= diameter_value + 1, "settled cap", $sformatf("%s: settled %0d over the diameter plus one", node_text(n),
+                                                                              w.settled));
         begin
           longint g;
           g = gen_of(w.epoch);
@@ -990,7 +1053,7 @@ module tb_label_mesh
     function bit settled_all();
       for (int unsigned n = 0; n < NumNodes; n++) begin
         if (epoch_change[n]) return 0;
-        if (!alone(n) && (adv_at[n] < 0 || adv_word[n].settled != diameter_value)) return 0;
+        if (!alone(n) && (adv_at[n] < 0 || adv_word[n].settled != diameter_value + 1)) return 0;
       end
       return 1;
     endfunction
@@ -1042,6 +1105,7 @@ module tb_label_mesh
       int unsigned comp[NumNodes];
       refresh_map();
       components(comp);
+
       for (int unsigned n = 0; n < NumNodes; n++) begin
         sr_sb_word_t expect_word;
         sr_epoch_t   active;
@@ -1067,10 +1131,10 @@ module tb_label_mesh
           sr_sb_word_t w;
           w = adv_word[n];
           check(w.epoch == active && labels_match(map, n, w.label) && w.alive == expect_word.alive && w.removal == cmd[n].removal &&
-                w.settled == diameter_value,
+                w.settled == diameter_value + 1,
                 $sformatf("%s: %s advertises epoch %0d labels %s alive %b removal %0d settled %0d, expected %0d %s %b %0d %0d", what,
                           node_text(n), w.epoch, labels_text(w.label), w.alive, w.removal, w.settled, active,
-                          labels_text(model_labels(map, n)), expect_word.alive, cmd[n].removal, diameter_value));
+                          labels_text(model_labels(map, n)), expect_word.alive, cmd[n].removal, diameter_value + 1));
           for (int s = 0; s < int'(NumSubnets); s++)
             check(w.usable[s] == expect_word.usable[s], $sformatf("%s: %s advertises usable[%0d] %b, model %b", what, node_text(n), s,
                                                                   w.usable[s], expect_word.usable[s]));
@@ -1735,6 +1799,7 @@ module tb_label_mesh
           link_fall[n][p] = -1;
           rx_word[n][p] = '0;
           rx_fresh[n][p] = 0;
+          rx_epochs[n][p] = '0;
           rx_at[n][p] = -1;
           tx_at[n][p] = -1;
         end
