@@ -76,13 +76,15 @@ Each uniform test runs one fixed seed over a sweep of offered loads (0.20 to 0.7
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    0.70
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
-3D seed 21             0.196   0.298   0.396   0.356   0.342   0.312   0.346   0.322
-3D seed 22             0.202   0.299   0.407   0.353   0.332   0.308   0.289   0.360
-4D seed 31             0.198   0.300   0.398   0.451   0.501   0.534   0.527   0.482
-4D seed 32             0.200   0.302   0.403   0.458   0.506   0.496   0.535   0.394
+3D seed 21 before      0.196   0.298   0.396   0.356   0.342   0.312   0.346   0.322
+3D seed 22 before      0.202   0.299   0.407   0.353   0.332   0.308   0.289   0.360
+3D seed 21             0.196   0.299   0.398   0.434   0.462   0.438   0.434   0.441
+3D seed 22             0.202   0.298   0.401   0.441   0.448   0.419   0.424   0.405
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 
-The 3D figures are fractions of the bisection bound of 1 flit per node per cycle, and the 4D figures are flits per node per cycle. The 3D target of 0.60 is missed.
+The rows marked before were measured before the sender's limit on each VC's pool share and the choice between equal candidates by output VC state. The other rows are the present design (``make test``, ``uniform_3d_seed21`` and ``uniform_3d_seed22``). The limit removes most of the collapse past saturation and lifts the peak from about 0.40 to about 0.45, but the 3D target of 0.60 is still missed. The 4D tests have no target and are listed in the README.
+
+The 3D figures are fractions of the bisection bound of 1 flit per node per cycle.
 
 Stall accounting
 ================

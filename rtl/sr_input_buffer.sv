@@ -284,30 +284,6 @@ module sr_input_buffer
   end
 
   // The one route computation of this router for its own heads
-  // The held flag may have been set from this router's own word, so a destination next
-  // to this router gets its check again
-  logic dst_adjacent;
-  logic reroute_suspect;
-
-  always_comb begin
-    int unsigned differ;
-    int unsigned unit_steps;
-    differ = 0;
-    unit_steps = 0;
-    for (int unsigned d = 0; d < Cfg.NumDims; d++) begin
-      if (reroute_info_q.dst[d] != node_i[d]) begin
-        differ++;
-        if (({1'b0, reroute_info_q.dst[d]} == {1'b0, node_i[d]} + 1'b1) ||
-            ({1'b0, node_i[d]} == {1'b0, reroute_info_q.dst[d]} + 1'b1)) begin
-          unit_steps++;
-        end
-      end
-    end
-    dst_adjacent = (differ == 1) && (unit_steps == 1);
-  end
-
-  assign reroute_suspect = reroute_info_q.route.suspect && (PortIndex != PortLocal) && !dst_adjacent;
-
   sr_route_compute #(
       .Cfg(Cfg)
   ) u_reroute (
@@ -319,7 +295,7 @@ module sr_input_buffer
       .plane_i      (reroute_info_q.route.plane),
       .net_i        (reroute_info_q.route.net),
       .ordered_i    (reroute_info_q.ordered),
-      .suspect_i    (reroute_suspect),
+      .suspect_i    (reroute_info_q.route.suspect && (PortIndex != PortLocal)),
       .usable_i     (own_word_i.usable),
       .alive_i      (own_word_i.alive),
       .route_o      (reroute_route)

@@ -1013,7 +1013,8 @@ module tb_mesh;
     env.eject_hold[dst * 2] = 1;
 
     // Ordered packets keep candidate 0, so every one takes the same link VC
-    for (int i = 0; i < 3; i++) blocked.push_back(env.add_packet(src, dst, 0, MaxFlits, 1));
+    // Nine-flit packets leave room behind the last one within the VC's pool share
+    for (int i = 0; i < 4; i++) blocked.push_back(env.add_packet(src, dst, 0, 9, 1));
     for (int i = 0; i < 12; i++) begin
       sr_coords_t c;
       c = mid;
@@ -1033,9 +1034,9 @@ module tb_mesh;
       if (env.packets[queued[i]].at_node == middle && env.packets[queued[i]].state == PacketInNetwork)
         behind++;
     $display("head of packet %0d at %s, %0d short packets queued behind it",
-             blocked[2], env.node_str(env.packets[blocked[2]].at_node), behind);
-    `SR_CHECK(env.packets[blocked[2]].at_node == middle &&
-              env.packets[blocked[2]].state == PacketInNetwork,
+             blocked[3], env.node_str(env.packets[blocked[3]].at_node), behind);
+    `SR_CHECK(env.packets[blocked[3]].at_node == middle &&
+              env.packets[blocked[3]].state == PacketInNetwork,
               $sformatf("blocked head not formed at %s", env.node_str(middle)));
     `SR_CHECK(behind >= 2, $sformatf("only %0d short packets queued behind the blocked head", behind));
 

@@ -62,19 +62,31 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 |---|---|---|---|
 | head latency port to port, idle mesh | 4 cycles | 4 cycles from every input of an interior router, local included, 3D and 4D | `make test` (`mesh_latency_3d`, `mesh_latency_4d`) |
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
-| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.397 (seed 21) and 0.407 (seed 22) of the bound, at an offered load of 0.40 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
-| one VC streaming alone | stated limit 26 flits per 28 cycles | 0.919 flits per cycle with back-to-back 17-flit packets | `make test` (`mesh_single_vc_stream`) |
-| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.534 and 0.535 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +188 ps at the slow corner, hold +1 ps at the fast corner, 239,856 cells | `make synth` |
+| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.462 (seed 21) and 0.448 (seed 22) of the bound, at an offered load of 0.50 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
+| the same with three faulty nodes | at least 0.45 | peak 0.300 per live node, measured once before the last changes to the input ports | `make test` (`three_faulty_nodes_3d`) |
+| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 331, 348 and 356 cycles for interior, edge and corner links in 3D, 264 and 435 for interior and corner links in 4D, 240 to 335 cycles in the other fault tests | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests) |
+| packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 2 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_interior`, `_corner`) |
+| one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
+| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.577 and 0.574 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only, before the label engine, the reconfiguration controller and the link-down logic: worst setup slack +188 ps at the slow corner, hold +1 ps at the fast corner, 239,856 cells | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. Layout (`make pnr`) is not set up.
+`make formal` proves one-hot allocation (unbounded), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). The proofs and their sizes are in `doc/verification.rst`.
+
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing, and `make synth` has not been run on this version. Layout (`make pnr`) is not set up.
 
 ## Known issues
 
-- The 3D throughput target is missed: the peak accepted throughput is 0.407 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`, listed as known issues). Past an offered load of 0.40 the accepted rate falls to about 0.3. Under saturating load, worms blocked at their destinations fill the shared pool of every buffer on their path, and each VC is then limited to its two reserved slots per credit loop.
-- A VC streaming back-to-back 17-flit packets reaches 0.919 flits per cycle, below the stated 26/28, because the one idle cycle before each queued head adds to the credit-loop stall (`mesh_single_vc_stream`, listed as a known issue).
-- `o1_response_drain` fails its present check: with request ejection held at two nodes, responses keep moving at the rate the shared pool guarantees (two flits per VC per credit loop) but not fast enough to deliver every response during the hold. The check must be restated as the guaranteed floor.
-- Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (see `doc/verification.rst`).
-- Link-down handling, the label engine, the reconfiguration controller, the W-cycle history of sent packets and the fault records are not built, so none of the link-down or epoch targets is measured.
+- The 3D throughput target is missed: the peak accepted throughput is 0.462 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). From an offered load of 0.45 some input buffer has its whole pool in use, and credit stalls dominate (stall accounting in `doc/verification.rst`).
+- With three faulty nodes the peak was 0.300 per live node against 0.45 (`three_faulty_nodes_3d`).
+- Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (`route_enum_3d`, `route_enum_4d`). These packets are sunk and reported, so the link-down tests accept them as routing failures, which the requirement does not.
+- A head whose only candidate port goes down while its router labels a second epoch is not re-routed, and its packet hangs (`trigger_during_labeling`). A similar hang follows a faulty corner node (`fault_edge_corner`).
+- A single-flit packet caught unsent on the pins when its link falls is reported with a cut record and lost, where the specification keeps it whole (`link_down_every_flit`).
+- After a short link bounce the upstream router computes routes for the next hop from an empty word and sinks healthy packets. The specification does not yet say what a missing word means (`link_flap_skewed`).
+- A packet lost at a 4D edge link was not reported by any record (`link_down_4d_edge`).
+- `o1_response_drain` fails its present check, which asks for every response to be delivered during a long request hold. The check must be restated as the guarantee between the classes.
+- The output port keeps 44 history entries per network port for unconfirmed records (about 2,500 flops each), and a link that flaps faster than records are taken can overflow them.
+- Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
+- A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
+- The mutant table holds 23 rows, below the 30 the requirements ask for, because the output port, the crossbar and the local ports have no testbench of their own. Coverage is not measured in CI.
