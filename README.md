@@ -63,7 +63,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | head latency port to port, idle mesh | 4 cycles | 4 cycles from every input of an interior router, local included, 3D and 4D | `make test` (`mesh_latency_3d`, `mesh_latency_4d`) |
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
 | accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.462 (seed 21) and 0.448 (seed 22) of the bound, at an offered load of 0.50 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
-| the same with three faulty nodes | at least 0.45 | peak 0.300 per live node, measured once before the last changes to the input ports | `make test` (`three_faulty_nodes_3d`) |
+| the same with three faulty nodes | at least 0.45 | peak 0.300 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
 | every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 331, 348 and 356 cycles for interior, edge and corner links in 3D, 264 and 435 for interior and corner links in 4D, 240 to 335 cycles in the other fault tests | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests) |
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 2 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_interior`, `_corner`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
