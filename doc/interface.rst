@@ -234,36 +234,50 @@ The last plane is P1 in 3D and P2 in 4D. The subnetwork of a packet is its plane
 Route function
 --------------
 
-The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. No route ever reverses the hop it arrived on. Plane numbers beyond the build's last plane and destinations outside the extent are not used.
+The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. A route reverses the hop it arrived on only in the return after the top row detour (steps 2 and 5) and in a deroute at the ld = 0 face (step 8). Plane numbers beyond the build's last plane and destinations outside the extent are not used.
+
+The last plane's hd dimension (y in 3D, z in 4D) is also the hd dimension of the plane before it. Its top row is the set of nodes with ``c[hd] = extent[hd]`` for that dimension, and an ld face of the last plane is the set of nodes with ``c[ld] = 0`` or ``c[ld] = extent[ld]`` for the last plane's ld dimension (z in 3D, w in 4D).
 
 The steps below give the route exactly. The testbench reference model implements them and the scoreboard compares every route field the router writes.
 
 1. Arrival. When every offset is zero the route is candidate 0 = port 0, with the plane, network and ``suspect`` of the route before ``c`` (P0, inc and clear for a fresh packet).
 2. Plane. A fresh packet starts entering P0. Otherwise it starts in its plane and network. Then, repeated until the plane stays:
 
-   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork (when entering, the subnetwork of the network that the sign of ``off[y]`` selects). Otherwise the packet enters P1.
+   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork (when entering, the subnetwork of the network that the sign of ``off[y]`` selects). Otherwise the packet enters P1, except for the top row detour below.
    - 3D P1 always stays.
-   - 4D P1 stays while ``off[y]`` is not zero, otherwise the packet enters P2. 4D P2 always stays.
+   - 4D P1 stays while ``off[y]`` is not zero. Otherwise the packet enters P2, except for the top row detour below. 4D P2 always stays.
+   - Top row detour. A packet that would enter the last plane at ``c`` in the top row with ``off[hd]`` zero and ``off[ld]`` not zero (last plane's dimensions) stays instead in the plane before it (3D P0, 4D P1) in its dec network, when the hd- hop from ``c`` is usable in that plane's dec subnetwork. Its only candidate is that hd- hop. When the hop is not usable, the packet enters the last plane.
 
-3. Network. A packet entering a plane takes inc when ``off[hd] > 0`` and dec when ``off[hd] < 0``. When ``off[hd]`` is zero it takes the network whose escape exists at ``c``: in a plane that is not the last, dec when ``c[hd] > 0`` and inc otherwise; in the last plane, inc when ``c[hd] < extent[hd]`` and dec otherwise. Two exceptions apply. A 4D packet that is not fresh, was in P0's inc network before ``c`` and enters P1 with ``off[y] < 0`` takes dec, because it came through escape E1. A packet that stays in the last plane's inc network with ``off[hd] < 0`` moves to dec, because it came through escape E2.
+3. Network. A packet entering a plane takes inc when ``off[hd] > 0`` and dec when ``off[hd] < 0``. When ``off[hd]`` is zero it takes the network whose escape exists at ``c``: in a plane that is not the last, dec when ``c[hd] > 0`` and inc otherwise; in the last plane, inc when ``c[hd] < extent[hd]`` and dec otherwise. A packet on the top row detour takes dec. A packet that stays in the last plane's inc network with ``off[hd] < 0`` moves to dec, because it came through escape E2.
 4. Destination check. When the destination is the neighbor of ``c`` on port ``q`` and bit ``q - 1`` of ``alive`` is clear, the destination has been seen dead from one of its neighbors. If ``suspect`` was already set, the route is a failure. Otherwise the route sets ``suspect`` and routing goes on, so a destination behind one dead link is reached from another side. ``suspect`` stays set for the rest of the packet's path. The port ``q`` can be the arrival port. Because every neighbor of a dead node sees it dead, a packet for a dead node is sunk at the latest when it reaches the second of them, and earlier where no candidate is left.
-5. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``.
-6. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` (and in 4D P0 inc also ``off[z] <= 0``) and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
-7. Candidates, in this order:
+5. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``, with two changes:
 
+   - Return. In the last plane's inc network a packet that arrived on the hd+ port (it came down by the top row detour) may take the hd+ hop back on that port, so ``a`` is not excluded for the hd hop.
+   - Hold. A 4D packet that is not fresh, was in P0's inc network before ``c`` and enters P1's inc network with ``off[y] < 0`` (it came through escape E1) has ``uL`` false at ``c``. A y- hop on VC0 right after an x hop on VC0 would close the cycle x VC0, y- VC0, x VC1, y+ VC0, so the packet leaves ``c`` by z+ (hd hop or escape E1) and corrects y after it.
+
+6. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
+7. Face rule, in the last plane only. When both hops exist, ``uL`` and ``uH`` hold, ``|off[ld]| = 1`` and the ld hop leads onto an ld face, the ld hop is not offered (``uL`` becomes false) unless the guard would refuse the hd hop, that is unless ``|off[hd]| = 1`` and either the network is dec or ``c[hd] + 1 = extent[hd]``. A packet on a face that arrived there by an ld hop can only deroute back the way it came, so on the fault-free mesh no packet steps onto a face while hd offset remains, except where the guard leaves no other choice.
+8. Candidates, in this order:
+
+   - Top row detour (step 2): the hd- hop.
    - Both hops exist: the ld hop when ``uL``, then the hd hop when ``uH`` and the guard allows it. In the last plane's dec network the hd hop is offered only when ``uL`` is false.
-   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable.
-   - Only the ld hop exists: the ld hop when ``uL``. Otherwise, when ``off[hd]`` is zero: escape E1 in a plane that is not the last (one hd hop in the network's direction, in 4D P0 inc only when ``off[z] <= 0``), or escape E2 in the last plane's inc network (one hd+ hop). The escape hop must be usable.
+   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable. At a node with ``c[ld] = 0`` the arrival port is not excluded for the deroute, so a packet that stepped onto that face by an ld- hop can turn back when the hd link ahead of it fails. In either network the ld channels of one row then turn back only at that face, so they form no cycle. The same turn at the other face would close one.
+   - Only the ld hop exists: the ld hop when ``uL``. Otherwise, when ``off[hd]`` is zero: escape E1 in a plane that is not the last (one hd hop in the network's direction), or escape E2 in the last plane's inc network (one hd+ hop). The escape hop must be usable.
 
    ``equal`` is set exactly when two candidates are offered in the last plane's inc network or by a deroute.
-8. Ordered packets keep candidate 0 only, with ``equal`` clear.
-9. Failure. With no candidate the route has ``sink`` set and no candidate. The receiving router sinks the packet whole, returns its credits and pushes a fault record.
+9. Ordered packets keep candidate 0 only, with ``equal`` clear.
+10. Failure. With no candidate the route has ``sink`` set and no candidate. The receiving router sinks the packet whole, returns its credits and pushes a fault record.
 
 Candidate ports that are not valid are zero. Every route, a failure included, carries ``p`` and ``n`` as its ``plane`` and ``net``, except the arrival route of step 1, and carries ``suspect``.
 
-The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``.
+The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``. The top row detour is an hd- hop of the plane before the last (3D y- on VC0, 4D z- on VC0), and its return an hd+ hop of the last plane's inc network (3D y+ on VC1, 4D z+ on VC1), so the detour adds no dependency from a later plane to an earlier one.
 
-Every epoch's routing function is a subset of one fixed superset: these planes, networks and VC tables plus the deroutes and escapes. Its channel dependency graph is acyclic, and labels only prune it.
+Every epoch's routing function is a subset of one fixed superset: these planes, networks and VC tables plus the deroutes (with their turn at the ld = 0 face), the escapes, the top row detour and its return. Its channel dependency graph is acyclic, and labels only prune it. Apart from the dead-end term of the ``usable`` masks (see Sideband), the edge rules of steps 2, 5 and 7 do not depend on faults, so a packet routed under older labels is never where the newer rules would have kept it away from.
+
+These rules cost some of the fault-free mesh's routing freedom:
+
+- A packet whose source and destination both lie in the top row and differ along the last plane's ld is routed two hops over the Manhattan distance (192 of 4,032 pairs of the 4x4x4 mesh, 486 of 6,480 of the 3x3x3x3 mesh). Every other pair stays minimal.
+- The face rule removes the ld choice of the last plane's inc network where the ld hop would reach a face early. Counted over every pair, the fault-free meshes offer 11,408 distinct minimal or detour paths in 3D and 13,144 in 4D, against 12,512 and 13,704 before these rules. Dropping the old P0 restriction on E1 in 4D gives some of that back.
 
 Selection
 ---------
@@ -273,11 +287,26 @@ The route offers the candidates and the router chooses among them when the head 
 - With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is held by another packet.
 - With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
 - An ordered packet waits for candidate 0.
+- A candidate whose next-hop route (computed for that port as usual) is a failure is not taken. A head left with no candidate whose port is up and whose next-hop route is not a failure is treated as a head whose every candidate port is down (see Heads and epochs), so it is re-routed once the new labels are stable. This matters only for a head that carries a route computed under older labels.
 
 Residual failures
 -----------------
 
-Some source and destination pairs still reach a failure with a single link down, for example a source on an edge row whose ld path along that row is cut. The reference model enumerates them for every single-link fault on the 4x4x4 and 3x3x3x3 meshes (tests ``route_enum_3d`` and ``route_enum_4d``). The verification notes give the totals and the pattern, and the tests write the full list.
+With one dead link or one faulty node, and a healthy source and destination, every pair of the 4x4x4 and 3x3x3x3 meshes arrives on every path within twice the mesh diameter, and no fault set gives a channel dependency cycle.
+
+A packet already under way when a single fault appears also arrives, with one exception, the face case. The packet sits in the last plane at a node of the ``c[ld] = extent[ld]`` face that it reached by an ld+ hop, and its destination is the next node along hd on that face, across the link that fails. In the dec network the guard keeps the ld hop first when both hops zero their offsets, and in the inc network the guard and the face rule meet at the top row corners, so the packet cannot avoid that node. The only way on reverses the arrival hop, which step 8 allows at the ld = 0 face only. The packet is sunk and reported. The case costs one packet state per hd link of that face in the dec network, and one more per such link that ends in the top row in the inc network: 12 and 4 on the 4x4x4 mesh, 18 and 9 on the 3x3x3x3 mesh.
+
+With two faults the paper's routing-failure cases of Section 4 remain. For the required corner cases the enumeration finds these failing pairs:
+
+=====================================  =========================  =========================
+fault sets                             4x4x4                      3x3x3x3
+=====================================  =========================  =========================
+two adjacent faulty nodes              8,464 in 72 of 144 sets    12,960 in 126 of 216 sets
+two dead links at one node             15,344 in 288 of 528 sets  25,794 in 456 of 972 sets
+two or three dead links in one plane   10,858 in 159 of 570 sets  7,210 in 90 of 210 sets
+=====================================  =========================  =========================
+
+Two dead links at one node cover every edge and corner node and a destination behind two of its links. The plane sets are every pair of links, and every run of three links around a square, in the plane instance through coordinate 1 of the other dimensions. None of these sets gives a dependency cycle.
 
 Sideband
 ========
@@ -309,6 +338,8 @@ Labels follow the PN fault model of the planar adaptive fault-tolerant routing p
 
 Bit ``b`` of ``usable[s]`` is set when the sender's neighbor in that direction of subnetwork ``s``'s plane is alive and safe in ``s``. The ``alive`` mask lets the upstream router tell a destination that is unsafe, and still reachable, from one that is dead.
 
+The ld bits (ld+ and ld-) of the last plane's two subnetworks have one more term, the dead-end term. When the neighbor in the bit's direction lies on the ld face in that direction (its ld coordinate is ``extent[ld]`` for ld+ and 0 for ld-) and has a neighbor in the subnetwork's hd direction (hd+ for inc, hd- for dec), the bit is set only when that hd bit of ``usable[s]`` in the word kept from the neighbor is also set. A packet sent onto the face there could otherwise only turn back. The hd bits have no such term, so the term reads a plain hd bit and needs no iteration. The route function still reaches a destination on the face through ``alive``.
+
 In idle a router advertises its active epoch, its active labels and masks, the diameter as its stability count and its ``settled`` count. Outside idle it advertises the target epoch, its shadow labels and masks, its stability count and a ``settled`` count of zero. The word is built as follows:
 
 - A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it.
@@ -320,7 +351,7 @@ A router uses a network port only after it has received a word on it since the l
 
 A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch, or zero when the link is down or no such word is kept. The router's own word for the route computation is its word of the route epoch, masked as above.
 
-Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A change in a kept neighbor label or removal flag, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
+Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================

@@ -120,16 +120,48 @@ From 0.45 on some input buffer has its whole pool in use and the accepted rate s
 Residual routing failures
 =========================
 
-The enumeration runs the model's walk for every source and destination pair under every single-link fault. On the fault-free meshes every pair arrives on every path in exactly the Manhattan distance. With one link down, some pairs still reach a failure on some path. ``make test TESTS=route_enum_3d`` (and ``_4d``) writes the full list to ``build/reports/residual_failures_3d.txt`` and ``_4d.txt``.
+``tb_route_enum`` runs the model's walk, which follows every candidate of every route, for every pair of healthy nodes on the 4x4x4 and 3x3x3x3 meshes. Each test writes its full list to ``build/reports/<test>.txt``. Every test also builds the channel dependency graph of all the walks of each fault set, one channel per link direction and VC, and fails on a cycle. Each figure below comes from ``make test TESTS=<test>`` with the test named in its row.
 
-=====  ======================  ==================================  ============================
-build  link faults with pairs  failing pairs                       destination at the down link
-=====  ======================  ==================================  ============================
-3D     36 of 144               2,144                               1,272
-4D     66 of 216               3,348                               2,322
-=====  ======================  ==================================  ============================
+On the fault-free meshes every pair arrives on every path in the Manhattan distance, except the pairs that take the top row detour of the specification, which arrive in exactly two hops more (192 pairs in 3D, 486 in 4D). The graphs of both fault-free meshes are acyclic, and every node is safe in every subnetwork. Every test checks this first.
 
-In 3D they are the y links of the two z faces and the z links of the top y row. A packet for a node next to a dead y link on a z face arrives in the last plane's dec network beside its destination, and its only deroute would reverse the hop it arrived on. The z links of the top row are the case where the last plane's network has no escape at the edge. No path loops or exceeds the hop bound.
+Single faults leave no failing pair and no dependency cycle. The hop bound is twice the mesh diameter, and no path runs more than 4 hops over the Manhattan distance.
+
+=====  ==========================  ==============  =============  ======================
+build  test                        fault sets      failing pairs  dependency cycles
+=====  ==========================  ==============  =============  ======================
+3D     ``route_enum_3d``           144 links       0              0
+3D     ``route_enum_3d_nodes``     64 nodes        0              0
+4D     ``route_enum_4d``           216 links       0              0
+4D     ``route_enum_4d_nodes``     81 nodes        0              0
+=====  ==========================  ==============  =============  ======================
+
+The transition check takes every packet state reachable on the fault-free mesh (router, arrival port and the route carried there, for every destination), applies each single fault in turn, drops the states that sit at the failed node or came over the failed link or from the failed node, and walks the rest on. The route a packet carries keeps its fault-free candidates, less those whose port is down or whose next-hop route is a failure, and a packet with none left is re-routed with the new labels. Every later route uses the new labels. For each fault the test also builds one dependency graph of the new routing function together with the paths of these packets, from the channel each one arrived on, and fails on a cycle. None was found.
+
+=====  ======================================  ==========================  ===========
+build  test                                    packet states checked       lost
+=====  ======================================  ==========================  ===========
+3D     ``route_enum_3d_transition``            1,477,504 (links)           16
+                                               632,576 (nodes)             0
+4D     ``route_enum_4d_transition``            3,408,210 (links)           27
+                                               1,240,596 (nodes)           0
+=====  ======================================  ==========================  ===========
+
+Every lost state is the face case of the specification: a packet in the last plane at a node of the ``c[ld] = extent[ld]`` face, reached by an ld+ hop, whose destination is the next node along hd on that face, across the link that fails. In 3D each of the 12 y links of the z = 3 face loses one state in the dec network, and the 4 of them that end in the top row lose one more in the inc network. In 4D the 18 z links of the w = 2 face lose one state each in the dec network and the 9 that end in the top row one more in the inc network. The same case at the ld = 0 face is routed by the deroute that turns back there. That turn never appears in the walks under settled labels, because the dead-end term of the ``usable`` masks keeps packets off such a face node, so only the transition graph contains it. That the same turn at both faces would allow a cycle of one row's ld channels is an argument of the specification, not a result of these tests, since a single fault never makes both turns at once. Before that turn was added the check lost 32 states in 3D and 54 in 4D, one for each link of both faces. The requirement asks for none, so ``route_enum_3d_transition`` and ``route_enum_4d_transition`` are listed as known issues. ``route_enum_3d_transition_face_case`` and ``route_enum_4d_transition_face_case`` run the same check and fail on any lost state outside the face case.
+
+With two faults the paper's routing-failure cases remain. The tests count them and fail only on a dependency cycle.
+
+=====  =================================  ====================================  =======================  =============
+build  test                               fault sets                            sets with failing pairs  failing pairs
+=====  =================================  ====================================  =======================  =============
+3D     ``route_enum_3d_adjacent_nodes``   144 pairs of adjacent nodes           72                       8,464
+3D     ``route_enum_3d_links_at_node``    528 pairs of links at one node        288                      15,344
+3D     ``route_enum_3d_plane_sets``       570 sets of 2 or 3 links in a plane   159                      10,858
+4D     ``route_enum_4d_adjacent_nodes``   216 pairs of adjacent nodes           126                      12,960
+4D     ``route_enum_4d_links_at_node``    972 pairs of links at one node        456                      25,794
+4D     ``route_enum_4d_plane_sets``       210 sets of 2 or 3 links in a plane   90                       7,210
+=====  =================================  ====================================  =======================  =============
+
+The links at one node include every corner and edge node and every destination behind two of its links. The plane sets take every pair of links, and every run of three links around a square, within the plane instance through coordinate 1 of the other dimensions, for each plane. None of these sets gives a dependency cycle. Run on a copy of the model with the 4D hold rule of the specification removed, ``route_enum_4d`` finds cycles under 12 single link faults, and with every ld hop on VC0 the fault-free check fails on a cycle, so the graph check does detect cycles.
 
 Protocol model
 ==============

@@ -104,6 +104,24 @@ package sr_ref_pkg;
     return ref_step(node, port) == dst && alive[int'(port) - 1];
   endfunction
 
+  // Top hd row detour: a packet that would enter the last plane in the top hd
+  // row with hd offset zero and ld offset left there takes one hd- hop in the
+  // earlier plane first, because the last plane has no escape in that row
+  function automatic bit ref_top_detour(int unsigned num_dims, int unsigned plane,
+                                        sr_coords_t node, sr_coords_t extent, sr_port_t arrive,
+                                        sr_coords_t dst, int off[MaxDims],
+                                        logic [MaxSubnets-1:0][3:0] usable,
+                                        logic [MaxNetPorts-1:0] alive);
+    int unsigned last;
+    int unsigned hd;
+    last = ref_last_plane(num_dims);
+    hd = ref_hd(num_dims, last);
+    if (off[hd] != 0 || node[hd] != extent[hd]) return 0;
+    if (off[ref_ld(num_dims, last)] == 0) return 0;
+    return ref_hop_usable(num_dims, node, extent, arrive, dst, 2 * plane + 1,
+                          ref_dim_port(hd, 1'b1), usable, alive);
+  endfunction
+
   function automatic sr_route_t ref_route(int unsigned num_dims, sr_coords_t node,
                                           sr_coords_t extent, sr_port_t arrive, bit fresh,
                                           sr_coords_t dst, logic [1:0] plane, sr_net_e net,
@@ -120,6 +138,9 @@ package sr_ref_pkg;
     bit from_p0_inc;
     bit was_suspect;
     bit deroute;
+    bit detour;
+    bit returning;
+    bit hold_ld;
     int unsigned ld;
     int unsigned hd;
     int unsigned subnet;
@@ -156,6 +177,8 @@ package sr_ref_pkg;
     dec = fresh ? 1'b0 : (net == NetDec);
     entering = fresh;
     from_p0_inc = !fresh && plane == 2'd0 && net == NetInc;
+    detour = 0;
+    hold_ld = 0;
     forever begin
       if (cur_plane == 0) begin
         bit y_only;
@@ -172,10 +195,19 @@ package sr_ref_pkg;
             ref_hop_usable(num_dims, node, extent, arrive, dst, y_dec ? 1 : 0,
                            ref_dim_port(1, y_dec), usable, alive))
           break;
+        if (num_dims == 3 && ref_top_detour(num_dims, 0, node, extent, arrive, dst, off, usable,
+                                           alive)) begin
+          detour = 1;
+          break;
+        end
         cur_plane = 1;
         entering = 1;
       end else if (num_dims == 4 && cur_plane == 1) begin
         if (off[1] != 0) break;
+        if (ref_top_detour(num_dims, 1, node, extent, arrive, dst, off, usable, alive)) begin
+          detour = 1;
+          break;
+        end
         cur_plane = 2;
         entering = 1;
       end else begin
@@ -186,12 +218,14 @@ package sr_ref_pkg;
     // NETWORK
     ld = ref_ld(num_dims, cur_plane);
     hd = ref_hd(num_dims, cur_plane);
-    if (entering) begin
+    if (detour) begin
+      dec = 1;
+    end else if (entering) begin
       if (off[hd] > 0) dec = 0;
       else if (off[hd] < 0) dec = 1;
       else if (cur_plane != last) dec = node[hd] > 0;
       else dec = !(node[hd] < extent[hd]);
-      if (num_dims == 4 && cur_plane == 1 && from_p0_inc && off[1] < 0) dec = 1;
+      hold_ld = num_dims == 4 && cur_plane == 1 && from_p0_inc && !dec && off[1] < 0;
     end else if (cur_plane == last && !dec && off[hd] < 0) begin
       dec = 1;
     end
@@ -218,10 +252,14 @@ package sr_ref_pkg;
     ld_port = ref_dim_port(ld, off[ld] < 0);
     has_hd = dec ? (off[hd] < 0) : (off[hd] > 0);
     hd_port = ref_dim_port(hd, dec);
-    use_ld = has_ld && ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, ld_port,
-                                      usable, alive);
-    use_hd = has_hd && ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, hd_port,
-                                      usable, alive);
+    use_ld = has_ld && !hold_ld &&
+             ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, ld_port, usable, alive);
+    // Right after the top row detour the hd hop may go back up the arrival link,
+    // on the last plane's VC, when the ld hop below the top row is cut. Only that
+    // detour brings a packet of the last plane's inc network in from hd+.
+    returning = cur_plane == last && !dec && arrive == ref_dim_port(hd, 1'b0);
+    use_hd = has_hd && ref_hop_usable(num_dims, node, extent, returning ? PortLocal : arrive, dst,
+                                      subnet, hd_port, usable, alive);
 
     // GUARD
     guard = 1;
@@ -229,8 +267,25 @@ package sr_ref_pkg;
       int next_hd;
       next_hd = int'(node[hd]) + (dec ? -1 : 1);
       if (dec) guard = (cur_plane != last) && next_hd > 0;
-      else guard = next_hd < int'(extent[hd]) &&
-                   !(num_dims == 4 && cur_plane == 0 && off[2] > 0);
+      else guard = next_hd < int'(extent[hd]);
+    end
+
+    // FACE RULE
+    // In the last plane the ld hop that zeroes the ld offset onto a mesh face is
+    // not taken while the hd offset remains and the hd hop is usable, because a
+    // packet on the face whose next hd link dies can only deroute back the way
+    // it came. The guard above keeps precedence where the hd hop would zero the
+    // hd offset into a node without an escape.
+    if (cur_plane == last && has_ld && has_hd && use_ld && use_hd &&
+        (off[ld] == 1 || off[ld] == -1)) begin
+      int next_ld;
+      bit hd_allowed;
+      next_ld = int'(node[ld]) + (off[ld] > 0 ? 1 : -1);
+      if (off[hd] == 1 || off[hd] == -1)
+        hd_allowed = !dec && int'(node[hd]) + 1 < int'(extent[hd]);
+      else
+        hd_allowed = 1;
+      if ((next_ld == 0 || next_ld == int'(extent[ld])) && hd_allowed) use_ld = 0;
     end
 
     // CANDIDATES
@@ -238,18 +293,23 @@ package sr_ref_pkg;
     cands[0] = '0;
     cands[1] = '0;
     deroute = 0;
-    if (has_ld && has_hd) begin
+    if (detour) begin
+      cands[count++] = hd_port;
+    end else if (has_ld && has_hd) begin
       if (use_ld) cands[count++] = ld_port;
       if (use_hd && guard && !(cur_plane == last && dec && use_ld)) cands[count++] = hd_port;
     end else if (has_hd) begin
       if (use_hd) begin
         cands[count++] = hd_port;
       end else if (cur_plane == last) begin
+        // At the ld = 0 face the deroute may turn back on the arrival link. The
+        // ld channels of one row then turn only there, so they still form no cycle.
         deroute = 1;
         for (int minus = 0; minus < 2; minus++) begin
           sr_port_t port;
           port = ref_dim_port(ld, minus != 0);
-          if (ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, port, usable, alive))
+          if (ref_hop_usable(num_dims, node, extent, node[ld] == 0 ? PortLocal : arrive, dst,
+                             subnet, port, usable, alive))
             cands[count++] = port;
         end
       end
@@ -261,7 +321,7 @@ package sr_ref_pkg;
         sr_port_t escape;
         if (cur_plane != last) begin
           escape = hd_port;
-          allowed = !(num_dims == 4 && cur_plane == 0 && !dec && off[2] > 0);
+          allowed = 1;
         end else begin
           escape = ref_dim_port(hd, 0);
           allowed = !dec;
@@ -326,6 +386,12 @@ package sr_ref_pkg;
     protected int          memo_min[];
     protected int          memo_max[];
     protected longint      memo_paths[];
+
+    // Channel dependencies collected by the walks while cdg_on is set
+    bit                    cdg_on;
+    protected bit          edge_seen[];
+    protected int          edge_from[$];
+    protected int          edge_to[$];
 
     function new(int unsigned num_dims, sr_coords_t extent);
       int unsigned diameter;
@@ -501,11 +567,29 @@ package sr_ref_pkg;
         for (int unsigned b = 0; b < 4; b++) begin
           sr_port_t port;
           port = ref_dim_port(b < 2 ? ref_ld(num_dims, plane) : ref_hd(num_dims, plane), b % 2 == 1);
-          mask[subnet][b] = port_alive(node, port) &&
-                            label(neighbor(node, port), subnet) == LabelSafe;
+          mask[subnet][b] = hop_safe(node, port, subnet);
+          if (b < 2 && plane == ref_last_plane(num_dims) && mask[subnet][b])
+            mask[subnet][b] = !dead_end(neighbor(node, port), port, subnet);
         end
       end
       return mask;
+    endfunction
+
+    function bit hop_safe(sr_coords_t node, sr_port_t port, int unsigned subnet);
+      return port_alive(node, port) && label(neighbor(node, port), subnet) == LabelSafe;
+    endfunction
+
+    // A last-plane neighbor reached by an ld hop onto a mesh face is a dead end
+    // when its hd hop in the subnetwork's direction exists and is not usable,
+    // since a packet there cannot turn back along ld
+    function bit dead_end(sr_coords_t node, sr_port_t port, int unsigned subnet);
+      int unsigned ld;
+      sr_port_t hd_port;
+      ld = ref_ld(num_dims, subnet / 2);
+      if (ref_port_minus(port) ? node[ld] != 0 : node[ld] != extent[ld]) return 0;
+      hd_port = ref_dim_port(ref_hd(num_dims, subnet / 2), subnet % 2 == 1);
+      if (!exists(node, hd_port)) return 0;
+      return !hop_safe(node, hd_port, subnet);
     endfunction
 
     function sr_sb_word_t word(sr_coords_t node);
@@ -545,10 +629,20 @@ package sr_ref_pkg;
     // suspect flag, so it is kept per destination and reused by later sources. Returns 0 when
     // every path arrives within the hop bound, else a mask of Walk* flags.
     function int walk_all(sr_coords_t src, sr_coords_t dst, bit ordered, output sr_walk_t result);
+      return walk_from(src, route_at(src, '0, 1'b1, dst, '0, NetInc, ordered, 1'b0), -1, dst,
+                       ordered, result);
+    endfunction
+
+    // The same walk from a packet at node that carries route, which may have been
+    // computed under other labels, and arrived on channel start_channel (-1 for
+    // none). Every later route uses the present labels.
+    function int walk_from(sr_coords_t src, sr_route_t start_route, int start_channel,
+                           sr_coords_t dst, bit ordered, output sr_walk_t result);
       sr_coords_t  stack_node[$];
       sr_route_t   stack_route[$];
       int          stack_next[$];
       int          stack_state[$];
+      int          stack_channel[$];
       bit          acc_fail[$];
       bit          acc_loop[$];
       bit          acc_dead[$];
@@ -565,11 +659,12 @@ package sr_ref_pkg;
         memo_ordered = ordered;
       end
 
-      // Source frame, state -1 because a fresh route is not shared
+      // Start frame, state -1 because its route is not shared
       stack_node.push_back(src);
-      stack_route.push_back(route_at(src, '0, 1'b1, dst, '0, NetInc, ordered, 1'b0));
+      stack_route.push_back(start_route);
       stack_next.push_back(0);
       stack_state.push_back(-1);
+      stack_channel.push_back(start_channel);
       acc_fail.push_back(0);
       acc_loop.push_back(0);
       acc_dead.push_back(0);
@@ -616,6 +711,7 @@ package sr_ref_pkg;
           end
           next = neighbor(stack_node[top], port);
           child = state_id(next, ref_reverse(port), route.plane, route.net, route.suspect);
+          if (cdg_on) add_dependency(stack_channel[top], stack_node[top], port, route);
           if (color[child] == 1) begin
             acc_loop[top] = 1;
           end else if (color[child] == 2) begin
@@ -635,6 +731,7 @@ package sr_ref_pkg;
                                            route.net, ordered, route.suspect));
             stack_next.push_back(0);
             stack_state.push_back(child);
+            stack_channel.push_back(channel(stack_node[top], port, route));
             acc_fail.push_back(0);
             acc_loop.push_back(0);
             acc_dead.push_back(0);
@@ -670,6 +767,7 @@ package sr_ref_pkg;
           void'(stack_route.pop_back());
           void'(stack_next.pop_back());
           void'(stack_state.pop_back());
+          void'(stack_channel.pop_back());
           void'(acc_fail.pop_back());
           void'(acc_loop.pop_back());
           void'(acc_dead.pop_back());
@@ -699,6 +797,173 @@ package sr_ref_pkg;
       if (result.over_bound) flags |= WalkOverBound;
       if (result.dead_hop) flags |= WalkDeadHop;
       return flags;
+    endfunction
+
+    // CHANNEL DEPENDENCIES
+
+    // A channel is a network port of a node with one VC of a class
+    function int channel(sr_coords_t node, sr_port_t port, sr_route_t route);
+      return (int'(node_index(node)) * MaxNetPorts + int'(port) - 1) * 2 +
+             int'(ref_vc(num_dims, route.plane, route.net, port));
+    endfunction
+
+    function string channel_text(int id);
+      string names[4] = '{"x", "y", "z", "w"};
+      sr_coords_t node;
+      int port;
+      string text;
+      node = coords(id / (2 * MaxNetPorts));
+      port = (id / 2) % MaxNetPorts + 1;
+      text = $sformatf("(%0d", node[0]);
+      for (int d = 1; d < int'(num_dims); d++) text = {text, $sformatf(",%0d", node[d])};
+      return $sformatf("%s) %s%s VC%0d", text, names[(port - 1) / 2], port % 2 == 0 ? "-" : "+",
+                       id % 2);
+    endfunction
+
+    function void cdg_clear();
+      if (edge_seen.size() != num_nodes * num_nodes * 4 * MaxNetPorts * MaxNetPorts)
+        edge_seen = new[num_nodes * num_nodes * 4 * MaxNetPorts * MaxNetPorts];
+      for (int i = 0; i < edge_from.size(); i++) begin
+        int key;
+        key = edge_from[i] * int'(num_nodes) * 2 * MaxNetPorts + edge_to[i];
+        edge_seen[key] = 0;
+      end
+      edge_from.delete();
+      edge_to.delete();
+    endfunction
+
+    protected function void add_dependency(int from, sr_coords_t node, sr_port_t port,
+                                           sr_route_t route);
+      int to;
+      int key;
+      if (from < 0) return;
+      to = channel(node, port, route);
+      key = from * int'(num_nodes) * 2 * MaxNetPorts + to;
+      if (edge_seen[key]) return;
+      edge_seen[key] = 1;
+      edge_from.push_back(from);
+      edge_to.push_back(to);
+    endfunction
+
+    function int cdg_edges();
+      return edge_from.size();
+    endfunction
+
+    // Removes channels without a dependency in, until none is left or a cycle
+    // remains. Returns the cycle's channels, empty when the graph is acyclic.
+    function void cdg_cycle(ref int cycle[$]);
+      int channels;
+      int in_count[];
+      int first_out[];
+      int out_next[];
+      int first_in[];
+      int in_next[];
+      bit removed[];
+      int ready[$];
+      int on_path[];
+      int at;
+      channels = int'(num_nodes) * 2 * MaxNetPorts;
+      cycle.delete();
+      in_count = new[channels];
+      first_out = new[channels];
+      first_in = new[channels];
+      removed = new[channels];
+      out_next = new[edge_from.size()];
+      in_next = new[edge_from.size()];
+      foreach (first_out[i]) begin
+        first_out[i] = -1;
+        first_in[i] = -1;
+      end
+      foreach (edge_from[e]) begin
+        out_next[e] = first_out[edge_from[e]];
+        first_out[edge_from[e]] = e;
+        in_next[e] = first_in[edge_to[e]];
+        first_in[edge_to[e]] = e;
+        in_count[edge_to[e]]++;
+      end
+      for (int c = 0; c < channels; c++) if (in_count[c] == 0) ready.push_back(c);
+      while (ready.size() > 0) begin
+        int c;
+        c = ready.pop_front();
+        removed[c] = 1;
+        for (int e = first_out[c]; e >= 0; e = out_next[e]) begin
+          in_count[edge_to[e]]--;
+          if (in_count[edge_to[e]] == 0) ready.push_back(edge_to[e]);
+        end
+      end
+
+      // Every channel left has a dependency in from another one left, so walking
+      // those backwards must close a cycle
+      at = -1;
+      for (int c = 0; c < channels; c++) if (!removed[c]) begin
+        at = c;
+        break;
+      end
+      if (at < 0) return;
+      on_path = new[channels];
+      foreach (on_path[i]) on_path[i] = -1;
+      while (on_path[at] < 0) begin
+        on_path[at] = cycle.size();
+        cycle.push_back(at);
+        for (int e = first_in[at]; e >= 0; e = in_next[e]) begin
+          if (!removed[edge_from[e]]) begin
+            at = edge_from[e];
+            break;
+          end
+        end
+      end
+      cycle = cycle[on_path[at]:$];
+      cycle.reverse();
+    endfunction
+
+    // REACHABLE STATES
+
+    // Every router a packet for dst can occupy, with the route it carries there,
+    // over every candidate of every route from every source under the present
+    // labels. The arrival route at dst is left out.
+    function void reachable(sr_coords_t dst, bit ordered, ref sr_coords_t at_node[$],
+                            ref sr_port_t at_arrive[$], ref sr_route_t at_route[$],
+                            ref int at_channel[$]);
+      bit seen[];
+      int head;
+      seen = new[num_nodes * MaxPorts * 16];
+      at_node.delete();
+      at_arrive.delete();
+      at_route.delete();
+      at_channel.delete();
+      for (int unsigned s = 0; s < num_nodes; s++) begin
+        sr_coords_t src;
+        src = coords(s);
+        if (src == dst || faulty[s]) continue;
+        at_node.push_back(src);
+        at_arrive.push_back(PortLocal);
+        at_route.push_back(route_at(src, PortLocal, 1'b1, dst, '0, NetInc, ordered, 1'b0));
+        at_channel.push_back(-1);
+      end
+      head = 0;
+      while (head < at_node.size()) begin
+        sr_route_t route;
+        route = at_route[head];
+        for (int i = 0; i < 2; i++) begin
+          sr_port_t port;
+          sr_coords_t next;
+          int id;
+          if (!route.cand_valid[i] || route.sink) continue;
+          port = route.cand_port[i];
+          if (port == PortLocal || !port_alive(at_node[head], port)) continue;
+          next = neighbor(at_node[head], port);
+          if (next == dst) continue;
+          id = state_id(next, ref_reverse(port), route.plane, route.net, route.suspect);
+          if (seen[id]) continue;
+          seen[id] = 1;
+          at_node.push_back(next);
+          at_arrive.push_back(ref_reverse(port));
+          at_route.push_back(route_at(next, ref_reverse(port), 1'b0, dst, route.plane, route.net,
+                                      ordered, route.suspect));
+          at_channel.push_back(channel(at_node[head], port, route));
+        end
+        head++;
+      end
     endfunction
 
   endclass
