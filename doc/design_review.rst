@@ -49,8 +49,8 @@ First review
    * - L2
      - With link (1,0,0)-(2,0,0) down, a packet from (0,0,0) to (3,0,2) with zero y offset meets the cut in P0 dec, and its escape needs y- at the mesh edge. It is sunk though it never used the link.
      - serious
-     - The network is chosen by position when the hd offset is zero, 4D P0 dec packets may always escape, and the hd hop into a node without an escape is not offered while the ld hop is usable. The remaining cases are enumerated.
-     - ``route_compute_mesh_3d``, ``route_compute_mesh_4d``, ``route_enum_3d``, ``route_enum_4d``, and the link-down runs ``link_down_3d_interior``, ``_edge``, ``_corner`` and ``link_down_4d_*``. The residual failures of single faults remain (see the known issues).
+     - The network is chosen by position when the hd offset is zero, 4D P0 dec packets may always escape, and the hd hop into a node without an escape is not offered while the ld hop is usable. The top row detour, the face rule, the deroute turn at the ld = 0 face and the dead-end term of the masks were added later for the cases that remained.
+     - ``route_compute_mesh_3d``, ``route_compute_mesh_4d``, and ``route_enum_3d``, ``route_enum_4d``, ``route_enum_3d_nodes`` and ``route_enum_4d_nodes``, which find no failing pair under any single link or node fault. The link-down runs ``link_down_3d_interior``, ``_edge``, ``_corner`` and ``link_down_4d_*`` apply such faults in the mesh. A packet already under way when the link fails can still be lost in the face case of the specification (``route_enum_3d_transition`` and ``route_enum_4d_transition``, known issues).
    * - L3
      - An ordered packet waits at its last hop when the link behind it fails. Every router runs the new epoch and a later packet on the new path arrives first.
      - serious

@@ -7,7 +7,7 @@ The testbench is written in SystemVerilog classes and runs in Verilator 5.052. T
 Reference model
 ===============
 
-``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port, plane, network, suspect flag and pair of masks, the VC of every hop, and the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
+``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
 
 Testbenches
 ===========
@@ -16,7 +16,7 @@ Testbenches
 testbench                 what it does
 ========================  ==================================================================================================
 ``tb_route_compute``      compares every field of ``sr_route_compute`` with the model, exhaustively on small meshes
-``tb_route_enum``         model only: all pairs on the fault-free meshes, and every single-link fault
+``tb_route_enum``         model only: every pair on the fault-free meshes, under every single link or node fault and the two-fault corner cases, packets under way when a single fault appears, and the channel dependency graph of each fault set
 ``tb_input_port``         one network input port against a modeled link partner, allocators and downstream
 ``tb_alloc``              the VC and switch allocators together, random and directed
 ``tb_regs``               the APB register block against its own register model and a modeled reconfiguration controller
@@ -24,7 +24,7 @@ testbench                 what it does
 ``tb_mesh``               the 4x4x4 mesh of 64 routers or the 3x3x3x3 mesh of 81, with link partners, NI models and monitors
 ========================  ==================================================================================================
 
-The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried, the link VC follows the VC tables, the rewritten route equals the model's route for the next router, and the other header fields are unchanged. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried (or of its re-route under an epoch that can still be in the mesh), the link VC follows the VC tables, the rewritten route equals the model's route for the next router under the labels of the header's epoch and is not a failure, and the other header fields are unchanged. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
@@ -36,7 +36,13 @@ test                              purpose
 ``route_compute_mesh_4d``         the same for 3x3x3x3 and 2x2x2x3
 ``route_compute_random_seed*``    random masks and extents
 ``route_unsafe_destination_3d``   a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
-``route_enum_3d``, ``_4d``        every pair arrives in the Manhattan distance on fault-free meshes; residual-failure report
+``route_enum_3d``, ``_4d``        every pair arrives on the fault-free mesh and under every single link fault, with no dependency cycle
+``route_enum_*_nodes``            the same under every single node fault
+``route_enum_*_transition``       packets under way when a single fault appears, a known issue for the face case of the specification
+``route_enum_*_face_case``        the same check, failing on any lost packet state outside the face case
+``route_enum_*_adjacent_nodes``   two adjacent faulty nodes, failing pairs counted, failing on a dependency cycle
+``route_enum_*_links_at_node``    two dead links at one node, counted in the same way
+``route_enum_*_plane_sets``       two or three dead links in one plane, counted in the same way
 ``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
 ``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
 ``regs_3d_map``, ``regs_4d_map``  every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
@@ -61,7 +67,8 @@ test                              purpose
 ``fault_edge_corner``             faults on a corner link, an edge link and a corner node in turn
 ``two_adjacent_nodes``            two neighboring nodes fail in the same cycle
 ``ordered_epoch_change``          ordered flows across two link failures, with the NI waiting for acknowledgements while ``epoch_change_o`` is high
-``trigger_during_labeling``, ``trigger_during_drain``  a second fault while routers label or drain the first
+``trigger_during_labeling``       a second fault while routers label the first
+``trigger_during_drain``          a second fault while routers drain the first
 ``node_removal_mid_traffic``      the node-removal command under traffic, the removal-complete bit and interrupt
 ``link_down_every_flit``          worms of 1, 2, 5 and 17 flits cut at every flit position, with the flit unsent on the pins or lost on the wire
 ``link_flap_skewed``              link flaps with the far end up to 12 cycles late or early, and a short bounce
@@ -185,8 +192,8 @@ harness                property                                                 
                        matching the grants; one flit per output port and one read per input port, each
                        from a request that had credit
 ``fv_output_port``     the receiver's buffer is never overrun and no VC holds more than the largest      bounded, 20 cycles, on a 16-flit
-                       pool share the rule allows, with link drops and credit-init at any cycle;        buffer with W = 2, enough to fill it
-                       no flit leaves while the link is down                                            from reset
+                       pool share the rule allows, with link drops and credit-init at any cycle;         buffer with W = 2, enough to fill it
+                       no flit leaves while the link is down                                             from reset
 ``fv_reconfig``        a draining router with stable labels, no drain bit and no new trigger runs the    unbounded (PDR)
                        target epoch in the next cycle; the route epoch is active while labeling and the
                        target otherwise; active only moves to the target; one record taken per cycle;

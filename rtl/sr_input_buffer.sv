@@ -903,6 +903,18 @@ module sr_input_buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (stage_q.valid && vc_idle[stage_q.vc] && unread_q[stage_q.vc] == '0) |-> stage_q.head);
 
+  localparam int unsigned LastPlane = Cfg.NumDims - 2;
+  localparam int unsigned LastLd = plane_ld_dim(Cfg.NumDims, 2'(LastPlane));
+  localparam int unsigned LastHd = plane_hd_dim(Cfg.NumDims, 2'(LastPlane));
+  localparam sr_port_t LastHdPlus = dim_port(LastHd, 1'b0);
+  localparam sr_port_t LastLdPlus = dim_port(LastLd, 1'b0);
+
+  logic reverse_ok;  // the decoded route may name the arrival port
+
+  assign reverse_ok = (decode_route.plane == 2'(LastPlane)) &&
+      (((decode_route.net == NetInc) && (PortIndex == LastHdPlus)) ||
+       ((node_i[LastLd] == '0) && (PortIndex == LastLdPlus)));
+
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     HeldInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(held_q[v]) <= MaxHeld);
@@ -930,11 +942,12 @@ module sr_input_buffer
         rewind[v] |-> confirm_q && confirm_vc_q == VcWidth'(v) && ctrl_q[confirm_slot_q].head);
 
     for (genvar c = 0; c < 2; c++) begin : g_cand_check
-      // A route never sends a packet back on the port it came from
+      // A route sends a packet back on the port it came from only in the return after the
+      // top row detour and in the deroute at the last plane's ld = 0 face
       NoReversal :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           decode[v] && decode_route.cand_valid[c] && !decode_route.sink && PortIndex != PortLocal
-          |-> decode_route.cand_port[c] != PortIndex);
+          |-> decode_route.cand_port[c] != PortIndex || reverse_ok);
 
       CandidateInBuild :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -105,6 +105,7 @@ module sr_input_vc
   logic                                   head_sent_q;  // head seen on the pins with the port up
   logic                                   first_q;  // first cycle after decode
   logic                                   stale_q;  // epoch older than active at decode
+  logic                                   rerouted_q;  // route recomputed at this router
   sr_header_t                             info_q;  // header of the packet, route fields as now
 
   // DECODE
@@ -125,7 +126,9 @@ module sr_input_vc
   // CANDIDATES WITH PORTS UP
 
   logic     [2**PortWidth-1:0] up;  // indexed by any port number
+  logic     [             1:0] next_fail;
   logic     [             1:0] cand_up;
+  logic                        hold_first;
   logic                        pref;
   logic                        all_down;
   logic                        reroute_need;
@@ -133,9 +136,17 @@ module sr_input_vc
 
   assign up = (2 ** PortWidth)'(port_up_i);
 
+  // A candidate whose next-hop route fails counts as down, so a head left without one is
+  // re-routed. Only labels that moved under a head's route make this happen. In idle, and
+  // after a re-route here, the same route would come back, so the candidates are taken as
+  // they are and a failure is sunk at the next router.
+  assign hold_first = first_q && !rerouted_q && (epoch_i.phase != EpochIdle);
+
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      cand_up[c] = cand_valid_q[c] && up[cand_port_q[c]];
+      next_fail[c] = next_route_q[c].sink && !first_q && !rerouted_q &&
+          (epoch_i.phase != EpochIdle);
+      cand_up[c] = cand_valid_q[c] && up[cand_port_q[c]] && !next_fail[c];
     end
   end
 
@@ -210,7 +221,10 @@ module sr_input_vc
 
   logic ask;
 
-  assign ask = waiting && !reroute_need && (cand_up != '0);
+  // The next-hop routes are registered at the end of the first cycle after decode, so
+  // outside idle the first request waits for them. This keeps the route computation off the
+  // allocation path.
+  assign ask = waiting && !reroute_need && (cand_up != '0) && !hold_first;
 
   always_comb begin
     va_req_o.valid      = ask;
@@ -400,6 +414,7 @@ module sr_input_vc
       head_sent_q  <= 1'b0;
       first_q      <= 1'b0;
       stale_q      <= 1'b0;
+      rerouted_q   <= 1'b0;
       info_q       <= '0;
     end else if (decode_i) begin
       state_q      <= sink ? VcSink : VcWait;
@@ -411,6 +426,7 @@ module sr_input_vc
       head_read_q  <= 1'b0;
       head_sent_q  <= 1'b0;
       first_q      <= 1'b1;
+      rerouted_q   <= redecode_i;
       if (redecode_i) begin
         stale_q      <= 1'b0;
         info_q.route <= route_i;
@@ -561,6 +577,17 @@ module sr_input_vc
 
   NoArrivalWhilePoisoned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) poison_q |-> !arrive_i);
+
+  for (genvar c = 0; c < 2; c++) begin : g_next_check
+    NoRequestToFailedNextHop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        va_req_o.valid && va_req_o.cand_valid[c] && !first_q && !rerouted_q &&
+        (epoch_i.phase != EpochIdle) |-> !next_route_q[c].sink);
+  end
+
+  FirstRequestOnlyInIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      va_req_o.valid && first_q && !rerouted_q |-> epoch_i.phase == EpochIdle);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -36,6 +36,8 @@ module sr_label_engine
 
   localparam int unsigned NumDims = Cfg.NumDims;
   localparam int unsigned NumSubnets = 2 * (NumDims - 1);
+  localparam int unsigned LastPlane = NumDims - 2;
+  localparam int unsigned LastLd = plane_ld_dim(NumDims, 2'(LastPlane));
   localparam int unsigned RefreshWidth = $clog2(Cfg.RefreshPeriod);
   localparam logic [RefreshWidth-1:0] RefreshLast = RefreshWidth'(Cfg.RefreshPeriod - 1);
   localparam int unsigned FlushWidth = 2;
@@ -93,11 +95,16 @@ module sr_label_engine
   count_t                   diameter_q;
   logic   [NumNetPorts-1:0] exists_d;
   logic   [NumNetPorts-1:0] exists_q;  // a neighbor lies inside the mesh on this port
+  logic   [            1:0] face_d;
+  logic   [            1:0] face_q;  // last plane's ld+ and ld- neighbors lie on the ld face
 
   for (genvar d = 0; d < NumDims; d++) begin : g_exists
     assign exists_d[2*d]   = node_i[d] < extent_i[d];
     assign exists_d[2*d+1] = node_i[d] != '0;
   end
+
+  assign face_d[0] = ({1'b0, node_i[LastLd]} + 1'b1) == {1'b0, extent_i[LastLd]};
+  assign face_d[1] = node_i[LastLd] == CoordWidth'(1);
 
   // The w coordinate is unused in the 3D build
   logic unused_node;
@@ -107,9 +114,11 @@ module sr_label_engine
     if (!rst_ni) begin
       diameter_q <= '0;
       exists_q   <= '0;
+      face_q     <= '0;
     end else begin
       diameter_q <= count_t'(diameter(NumDims, extent_i));
       exists_q   <= exists_d;
+      face_q     <= face_d;
     end
   end
 
@@ -225,6 +234,8 @@ module sr_label_engine
     logic    kept_valid;
     labels_t kept_label;
     logic    kept_removal;
+    logic    [3:0] kept_hd;
+    logic    [3:0] rx_hd;
 
     assign target_match[n] = rx_word_q[n].epoch == epoch_i.target;
     assign target_hit[n] = rx_new_q[n] && labeling && target_match[n];
@@ -235,8 +246,19 @@ module sr_label_engine
     assign kept_valid = bank_valid_q[target_bank][n];
     assign kept_label = kept_valid ? bank_word_q[target_bank][n].label : '0;
     assign kept_removal = kept_valid && bank_word_q[target_bank][n].removal;
+
+    // The last plane's hd bits feed the dead-end term, and a missing entry ends no path
+    assign rx_hd = {
+      rx_word_q[n].usable[2*LastPlane+1][UsableHdMinus:UsableHdPlus],
+      rx_word_q[n].usable[2*LastPlane][UsableHdMinus:UsableHdPlus]
+    };
+    assign kept_hd = kept_valid ?
+        {bank_word_q[target_bank][n].usable[2*LastPlane+1][UsableHdMinus:UsableHdPlus],
+         bank_word_q[target_bank][n].usable[2*LastPlane][UsableHdMinus:UsableHdPlus]} : '1;
+
     assign word_differs[n] = target_hit[n] &&
-        ((rx_word_q[n].label != kept_label) || (rx_word_q[n].removal != kept_removal));
+        ((rx_word_q[n].label != kept_label) || (rx_word_q[n].removal != kept_removal) ||
+         (rx_hd != kept_hd));
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -340,6 +362,19 @@ module sr_label_engine
       usable_d[s][UsableLdMinus] = exists_q[ld_minus] && !bad[ld_minus][s];
       usable_d[s][UsableHdPlus]  = exists_q[hd_plus] && !bad[hd_plus][s];
       usable_d[s][UsableHdMinus] = exists_q[hd_minus] && !bad[hd_minus][s];
+
+      // Dead-end term, a face neighbor whose own hd hop is not usable can only send a packet
+      // back, so the ld hop to it is not offered
+      if (s / 2 == LastPlane) begin
+        logic [1:0] hd_bit;
+        hd_bit = (s % 2 == 0) ? 2'(UsableHdPlus) : 2'(UsableHdMinus);
+        if (face_q[0] && exists_q[hd_net] && target_valid[ld_plus] &&
+            !target_word[ld_plus].usable[s][hd_bit])
+          usable_d[s][UsableLdPlus] = 1'b0;
+        if (face_q[1] && exists_q[hd_net] && target_valid[ld_minus] &&
+            !target_word[ld_minus].usable[s][hd_bit])
+          usable_d[s][UsableLdMinus] = 1'b0;
+      end
     end
   end
 
@@ -692,6 +727,11 @@ module sr_label_engine
         sr_epoch_t'(rx_word_q[n].epoch - epoch_i.active) <=
         sr_epoch_t'(newer_pick - epoch_i.active));
   end
+
+  // A changed label, removal flag or last-plane hd bit in a kept word restarts the count
+  WordChangeClearsCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|word_differs) && !start_i ##1 !start_i |=> ##1 count_q == '0);
 
   RouteWordEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_word_o.epoch == epoch_i.route);

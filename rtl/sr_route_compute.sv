@@ -27,7 +27,11 @@ module sr_route_compute
 
   localparam int unsigned DimX = 0;
   localparam int unsigned DimY = 1;
-  localparam int unsigned DimZ = 2;
+
+  // The plane before the last shares the last plane's hd dimension
+  localparam int unsigned LastLd = plane_ld_dim(NumDims, 2'(LastPlane));
+  localparam int unsigned LastHd = plane_hd_dim(NumDims, 2'(LastPlane));
+  localparam int unsigned DetourSubnet = 2 * LastPlane - 1;  // dec network of the plane before
 
   // OFFSETS AND EDGES
 
@@ -79,6 +83,7 @@ module sr_route_compute
 
   // USABLE HOPS PER SUBNETWORK
 
+  logic [NumSubnets-1:0][3:0] hop_free;  // usable, arrival port included
   logic [NumSubnets-1:0][3:0] hop_ok;
 
   for (genvar s = 0; s < NumSubnets; s++) begin : g_hop
@@ -89,14 +94,19 @@ module sr_route_compute
     localparam int unsigned HdPlusIndex = 2 * Hd;
     localparam int unsigned HdMinusIndex = 2 * Hd + 1;
 
-    assign hop_ok[s][UsableLdPlus] = port_open[LdPlusIndex] &
+    assign hop_free[s][UsableLdPlus] = has_plus[Ld] &
         (usable_i[s][UsableLdPlus] | reach_dst[LdPlusIndex]);
-    assign hop_ok[s][UsableLdMinus] = port_open[LdMinusIndex] &
+    assign hop_free[s][UsableLdMinus] = has_minus[Ld] &
         (usable_i[s][UsableLdMinus] | reach_dst[LdMinusIndex]);
-    assign hop_ok[s][UsableHdPlus] = port_open[HdPlusIndex] &
+    assign hop_free[s][UsableHdPlus] = has_plus[Hd] &
         (usable_i[s][UsableHdPlus] | reach_dst[HdPlusIndex]);
-    assign hop_ok[s][UsableHdMinus] = port_open[HdMinusIndex] &
+    assign hop_free[s][UsableHdMinus] = has_minus[Hd] &
         (usable_i[s][UsableHdMinus] | reach_dst[HdMinusIndex]);
+
+    assign hop_ok[s][UsableLdPlus] = hop_free[s][UsableLdPlus] & port_open[LdPlusIndex];
+    assign hop_ok[s][UsableLdMinus] = hop_free[s][UsableLdMinus] & port_open[LdMinusIndex];
+    assign hop_ok[s][UsableHdPlus] = hop_free[s][UsableHdPlus] & port_open[HdPlusIndex];
+    assign hop_ok[s][UsableHdMinus] = hop_free[s][UsableHdMinus] & port_open[HdMinusIndex];
   end
 
   // PLANE
@@ -104,6 +114,8 @@ module sr_route_compute
   logic                 first_plane_start;
   logic                 y_remainder;
   logic                 stay_first;
+  logic                 top_row_turn;
+  logic                 detour;  // top row detour, one hd- hop in the plane before the last
   logic [NumPlanes-1:0] in_plane;
 
   assign first_plane_start = fresh_i | (plane_i == 2'd0);
@@ -114,13 +126,24 @@ module sr_route_compute
        (off_neg[DimY] & hop_ok[1][UsableHdMinus] & (fresh_i | (net_i == NetDec))));
 
   assign stay_first = ~off_zero[DimX] | y_remainder;
-  assign in_plane[0] = first_plane_start & stay_first;
+
+  // The last plane has no escape in its top row, so a packet that would enter it there with
+  // only ld offset left steps down first
+  assign top_row_turn = ~has_plus[LastHd] & off_zero[LastHd] & ~off_zero[LastLd] &
+      hop_ok[DetourSubnet][UsableHdMinus];
 
   if (NumDims == 3) begin : g_plane_3d
+    assign in_plane[0] = first_plane_start & (stay_first | top_row_turn);
     assign in_plane[1] = ~in_plane[0];
+    assign detour      = first_plane_start & ~stay_first & top_row_turn;
   end else begin : g_plane_4d
-    assign in_plane[1] = ~in_plane[0] & (fresh_i | (plane_i <= 2'd1)) & ~off_zero[DimY];
-    assign in_plane[2] = ~in_plane[0] & ~in_plane[1];
+    logic reach_second;
+
+    assign reach_second = ~in_plane[0] & (fresh_i | (plane_i <= 2'd1));
+    assign in_plane[0]  = first_plane_start & stay_first;
+    assign in_plane[1]  = reach_second & (~off_zero[DimY] | top_row_turn);
+    assign in_plane[2]  = ~in_plane[0] & ~in_plane[1];
+    assign detour       = reach_second & off_zero[DimY] & top_row_turn;
   end
 
   // NETWORK
@@ -135,7 +158,7 @@ module sr_route_compute
     logic entering;
     logic enter_dec;
     logic stay_dec;
-    logic from_escape;
+    logic turn_dec;
 
     if (p == 0) begin : g_first
       assign entering = fresh_i;
@@ -144,20 +167,18 @@ module sr_route_compute
     end
 
     // With no hd offset, take the network whose escape exists here
-    assign enter_dec = off_neg[Hd] | from_escape |
-        (off_zero[Hd] & (Last ? ~has_plus[Hd] : has_minus[Hd]));
-
-    // A 4D packet leaving P0 inc with a negative y offset came through escape E1
-    if (NumDims == 4 && p == 1) begin : g_e1
-      assign from_escape = ~fresh_i & (plane_i == 2'd0) & (net_i == NetInc) & off_neg[DimY];
-    end else begin : g_no_e1
-      assign from_escape = 1'b0;
-    end
+    assign enter_dec = off_neg[Hd] | (off_zero[Hd] & (Last ? ~has_plus[Hd] : has_minus[Hd]));
 
     // The last plane's inc network with a negative hd offset came through escape E2
-    assign stay_dec = (net_i == NetDec) | (Last & off_neg[Hd]);
+    assign stay_dec  = (net_i == NetDec) | (Last & off_neg[Hd]);
 
-    assign net_dec[p] = entering ? enter_dec : stay_dec;
+    if (p + 1 == LastPlane) begin : g_detour_net
+      assign turn_dec = detour;
+    end else begin : g_no_detour_net
+      assign turn_dec = 1'b0;
+    end
+
+    assign net_dec[p] = turn_dec | (entering ? enter_dec : stay_dec);
     assign subnet_sel[2*p] = in_plane[p] & ~net_dec[p];
     assign subnet_sel[2*p+1] = in_plane[p] & net_dec[p];
   end
@@ -178,56 +199,83 @@ module sr_route_compute
     localparam sr_port_t LdMinus = dim_port(Ld, 1'b1);
     localparam sr_port_t HdPort = dim_port(Hd, Dec);
     localparam int unsigned HdBit = Dec ? UsableHdMinus : UsableHdPlus;
-    localparam bit ZGate = (NumDims == 4) && (Plane == 0) && !Dec;  // inc needs off[z] <= 0
+    localparam bit Return = Last && !Dec;  // hd+ may go back up the arrival link
+    localparam bit Hold = (NumDims == 4) && (Plane == 1) && !Dec;
+    localparam bit Detour = s == DetourSubnet;
 
     logic     ld_hop;
     logic     hd_hop;
+    logic     ld_hold;
     logic     ld_ok;
     logic     hd_ok;
+    logic     face_step;
+    logic     hd_refused;
+    logic     ld_use;
     logic     escape_allowed;
     logic     escape_next;
     logic     hd_offer;
     logic     escape_ok;
+    logic     turn_ok;
     logic     deroute;
     logic     deroute_plus;
     logic     deroute_minus;
+    logic     turn_down;
     sr_port_t ld_port;
 
     // Minimal hops
     assign ld_hop = ~off_zero[Ld];
     assign hd_hop = Dec ? off_neg[Hd] : off_pos[Hd];
     assign ld_port = off_neg[Ld] ? LdMinus : LdPlus;
-    assign ld_ok = (off_pos[Ld] & hop_ok[s][UsableLdPlus]) |
-        (off_neg[Ld] & hop_ok[s][UsableLdMinus]);
-    assign hd_ok = hd_hop & hop_ok[s][HdBit];
+    assign ld_ok = ~ld_hold & ((off_pos[Ld] & hop_ok[s][UsableLdPlus]) |
+        (off_neg[Ld] & hop_ok[s][UsableLdMinus]));
+    assign hd_ok = hd_hop & (Return ? hop_free[s][HdBit] : hop_ok[s][HdBit]);
+
+    // A y- hop on VC0 right after an x hop on VC0 would close the cycle x VC0, y- VC0,
+    // x VC1, y+ VC0, so a packet in from escape E1 of P0 inc leaves by z+ first
+    if (Hold) begin : g_hold
+      assign ld_hold = ~fresh_i & (plane_i == 2'd0) & (net_i == NetInc) & off_neg[DimY];
+    end else begin : g_no_hold
+      assign ld_hold = 1'b0;
+    end
+
+    // Face rule, the ld hop onto an ld face waits for the hd offset unless the guard needs it
+    assign face_step = off_unit[Ld] & ((dst_i[Ld] == '0) | (dst_i[Ld] == extent_i[Ld]));
+    assign hd_refused = off_unit[Hd] & (Dec | (dst_i[Hd] == extent_i[Hd]));
+    assign ld_use = ld_ok & ~(Last & hd_ok & face_step & ~hd_refused);
 
     // Escape in this plane and network, here or at the node the hd hop leads to
     if (Dec) begin : g_dec_escape
       assign escape_allowed = !Last;
       assign escape_next    = !Last && (dst_i[Hd] != '0);
-    end else if (ZGate) begin : g_inc_escape_z
-      assign escape_allowed = ~off_pos[DimZ];
-      assign escape_next    = (dst_i[Hd] < extent_i[Hd]) & ~off_pos[DimZ];
     end else begin : g_inc_escape
       assign escape_allowed = 1'b1;
       assign escape_next    = dst_i[Hd] < extent_i[Hd];
     end
 
     // Guard and the last plane's dec rule, both hops present
-    assign hd_offer = hd_ok & (~off_unit[Hd] | ~ld_ok | escape_next) & ~(Last & Dec & ld_ok);
+    assign hd_offer = hd_ok & (~off_unit[Hd] | ~ld_use | escape_next) & ~(Last & Dec & ld_use);
 
-    assign escape_ok = ld_hop & ~hd_hop & ~ld_ok & off_zero[Hd] & escape_allowed & hop_ok[s][HdBit];
+    assign escape_ok = ld_hop & ~hd_hop & ~ld_use & off_zero[Hd] & escape_allowed & hop_ok[s][HdBit];
 
-    // Deroute in the last plane when only a blocked hd hop remains
-    assign deroute_plus = Last & ~ld_hop & hd_hop & ~hd_ok & hop_ok[s][UsableLdPlus];
+    // Deroute in the last plane when only a blocked hd hop remains. At the ld = 0 face it may
+    // turn back on the arrival link, the only face where that closes no cycle.
+    assign turn_ok = has_minus[Ld] ? hop_ok[s][UsableLdPlus] : hop_free[s][UsableLdPlus];
+    assign deroute_plus = Last & ~ld_hop & hd_hop & ~hd_ok & turn_ok;
     assign deroute_minus = Last & ~ld_hop & hd_hop & ~hd_ok & hop_ok[s][UsableLdMinus];
     assign deroute = deroute_plus | deroute_minus;
 
+    // Only the detour subnetwork can be chosen with neither hop, and then it offers hd-
+    if (Detour) begin : g_detour
+      assign turn_down = detour;
+    end else begin : g_no_detour
+      assign turn_down = 1'b0;
+    end
+
     // Selection
-    assign sub_valid[s][0] = ld_ok | hd_ok | escape_ok | deroute;
-    assign sub_valid[s][1] = (ld_ok & hd_offer) | (deroute_plus & deroute_minus);
-    assign sub_port[s][0] = ld_ok ? ld_port : deroute ? (deroute_plus ? LdPlus : LdMinus) : HdPort;
-    assign sub_port[s][1] = ld_ok ? HdPort : LdMinus;
+    assign sub_valid[s][0] = ld_use | hd_ok | escape_ok | deroute | turn_down;
+    assign sub_valid[s][1] = (ld_use & hd_offer) | (deroute_plus & deroute_minus);
+    assign sub_port[s][0] = ld_use ? ld_port : deroute ? (deroute_plus ? LdPlus : LdMinus) : HdPort;
+    assign sub_port[s][1] = ld_use ? HdPort : LdMinus;
     assign sub_equal[s] = (Last && !Dec) | deroute;
   end
 
@@ -308,6 +356,37 @@ module sr_route_compute
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  localparam sr_port_t LastHdPlus = dim_port(LastHd, 1'b0);
+  localparam sr_port_t LastHdMinus = dim_port(LastHd, 1'b1);
+  localparam sr_port_t LastLdPlus = dim_port(LastLd, 1'b0);
+
+  // Only the return after the top row detour and the deroute at the ld = 0 face reverse a hop
+  logic [1:0] reverse_ok;
+  logic [1:0] on_plane;  // candidate moves along the route plane's ld or hd
+
+  for (genvar i = 0; i < 2; i++) begin : g_check
+    logic [NumPlanes-1:0] plane_match;
+
+    assign reverse_ok[i] = (route_o.plane == 2'(LastPlane)) &&
+        (((route_o.net == NetInc) && (route_o.cand_port[i] == LastHdPlus)) ||
+         (!has_minus[LastLd] && (route_o.cand_port[i] == LastLdPlus)));
+
+    for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
+      localparam int unsigned Ld = plane_ld_dim(NumDims, 2'(p));
+      localparam int unsigned Hd = plane_hd_dim(NumDims, 2'(p));
+      localparam sr_port_t LdPlus = dim_port(Ld, 1'b0);
+      localparam sr_port_t LdMinus = dim_port(Ld, 1'b1);
+      localparam sr_port_t HdPlus = dim_port(Hd, 1'b0);
+      localparam sr_port_t HdMinus = dim_port(Hd, 1'b1);
+
+      assign plane_match[p] = (route_o.plane == 2'(p)) &&
+          ((route_o.cand_port[i] == LdPlus) || (route_o.cand_port[i] == LdMinus) ||
+           (route_o.cand_port[i] == HdPlus) || (route_o.cand_port[i] == HdMinus));
+    end
+
+    assign on_plane[i] = |plane_match;
+  end
+
   always_comb begin
     assert (route_o.cand_valid != 2'b10);
     assert (route_o.sink == (route_o.cand_valid == 2'b00));
@@ -320,9 +399,14 @@ module sr_route_compute
       assert (route_o.cand_valid[i] || route_o.cand_port[i] == PortLocal);
       assert (!route_o.cand_valid[i] || route_o.cand_port[i] <= sr_port_t'(NumNetPorts));
       assert (!route_o.cand_valid[i] || route_o.cand_port[i] == PortLocal ||
-              route_o.cand_port[i] != arrive_port_i);
+              route_o.cand_port[i] != arrive_port_i || reverse_ok[i]);
+      assert (!route_o.cand_valid[i] || route_o.cand_port[i] == PortLocal || on_plane[i]);
     end
     assert ($onehot0(subnet_sel));
+    assert ($onehot(in_plane));
+    assert (!detour || route_o.sink || (route_o.cand_valid == 2'b01 &&
+            route_o.cand_port[0] == LastHdMinus && route_o.plane == 2'(LastPlane - 1) &&
+            route_o.net == NetDec));
   end
 `endif
 

@@ -364,17 +364,216 @@ package sr_ref_pkg;
   localparam int WalkOverBound = 4;
   localparam int WalkDeadHop = 8;
 
-  // MESH
+  // GRID
 
-  class sr_ref_mesh;
+  // Node numbering, PN labels and the advertised masks, shared by the mesh
+  // used for routing and the label map, which differ only in how a neighbor
+  // comes to count as faulty
+  virtual class sr_ref_grid;
     int unsigned num_dims;
     sr_coords_t  extent;
     int unsigned num_nodes;
+    int unsigned diameter;
+    sr_label_e   labels[];    // node * MaxSubnets + subnet
+
+    function new(int unsigned num_dims, sr_coords_t extent);
+      this.num_dims = num_dims;
+      this.extent = extent;
+      for (int d = int'(num_dims); d < MaxDims; d++) this.extent[d] = '0;
+      num_nodes = 1;
+      diameter = 0;
+      for (int d = 0; d < int'(num_dims); d++) begin
+        num_nodes *= int'(this.extent[d]) + 1;
+        diameter += int'(this.extent[d]);
+      end
+      labels = new[num_nodes * MaxSubnets];
+      foreach (labels[i]) labels[i] = LabelSafe;
+    endfunction
+
+    // The neighbor far_id on an existing port of node id counts as faulty there
+    pure virtual function bit neighbor_faulty(int unsigned id, sr_port_t port, int unsigned far_id);
+
+    // Label of node id before the PN rule is applied
+    pure virtual function sr_label_e start_label(int unsigned id);
+
+    // NODES
+
+    function int unsigned node_index(sr_coords_t node);
+      int unsigned id;
+      id = 0;
+      for (int d = int'(num_dims) - 1; d >= 0; d--) id = id * (int'(extent[d]) + 1) + int'(node[d]);
+      return id;
+    endfunction
+
+    function sr_coords_t coords(int unsigned id);
+      sr_coords_t node;
+      node = '0;
+      for (int d = 0; d < int'(num_dims); d++) begin
+        node[d] = sr_coord_t'(id % (int'(extent[d]) + 1));
+        id = id / (int'(extent[d]) + 1);
+      end
+      return node;
+    endfunction
+
+    function bit has_port(int unsigned id, sr_port_t port);
+      return ref_port_exists(num_dims, coords(id), extent, port);
+    endfunction
+
+    function int unsigned far_node(int unsigned id, sr_port_t port);
+      return node_index(ref_step(coords(id), port));
+    endfunction
+
+    // PN LABELS
+
+    function sr_label_e label_of(int unsigned id, int unsigned subnet);
+      return labels[id * MaxSubnets + subnet];
+    endfunction
+
+    // A missing neighbor at the mesh edge does not count against the node
+    protected function bit blocked(int unsigned id, sr_coords_t node, sr_port_t port,
+                                   int unsigned subnet);
+      int unsigned far_id;
+      if (!ref_port_exists(num_dims, node, extent, port)) return 0;
+      far_id = node_index(ref_step(node, port));
+      if (neighbor_faulty(id, port, far_id)) return 1;
+      return label_of(far_id, subnet) != LabelSafe;
+    endfunction
+
+    // Unsafe only grows, so the sweep ends at the least fixpoint, which is what
+    // a router reaches by labeling from scratch
+    function void fill_labels();
+      for (int unsigned id = 0; id < num_nodes; id++)
+        for (int unsigned subnet = 0; subnet < MaxSubnets; subnet++)
+          labels[id * MaxSubnets + subnet] = start_label(id);
+      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++) begin
+        int unsigned plane;
+        sr_port_t ld_plus;
+        sr_port_t ld_minus;
+        sr_port_t hd_port;
+        bit changed;
+        plane = subnet / 2;
+        ld_plus = ref_dim_port(ref_ld(num_dims, plane), 1'b0);
+        ld_minus = ref_dim_port(ref_ld(num_dims, plane), 1'b1);
+        hd_port = ref_dim_port(ref_hd(num_dims, plane), subnet % 2 == 1);
+        do begin
+          changed = 0;
+          for (int unsigned id = 0; id < num_nodes; id++) begin
+            sr_coords_t node;
+            if (labels[id * MaxSubnets + subnet] != LabelSafe) continue;
+            node = coords(id);
+            if (blocked(id, node, hd_port, subnet) &&
+                (blocked(id, node, ld_plus, subnet) || blocked(id, node, ld_minus, subnet))) begin
+              labels[id * MaxSubnets + subnet] = LabelUnsafe;
+              changed = 1;
+            end
+          end
+        end while (changed);
+      end
+    endfunction
+
+    // ADVERTISED MASKS
+
+    // The protected forms take the node's coordinates with its index, because
+    // the enumeration calls them for every route and coords() divides
+
+    protected function bit safe_from(int unsigned id, sr_coords_t node, sr_port_t port,
+                                     int unsigned subnet);
+      int unsigned far_id;
+      if (!ref_port_exists(num_dims, node, extent, port)) return 0;
+      far_id = node_index(ref_step(node, port));
+      return !neighbor_faulty(id, port, far_id) && label_of(far_id, subnet) == LabelSafe;
+    endfunction
+
+    // A last-plane node reached by an ld hop onto the mesh face in that
+    // direction is a dead end when its hd hop in the subnetwork's direction
+    // exists and is not usable, since a packet there cannot turn back along ld.
+    // The hd bit read is the one that node advertises, so it is taken from its
+    // own end of its links.
+    protected function bit dead_end_from(int unsigned far_id, sr_coords_t node, sr_port_t port,
+                                         int unsigned subnet);
+      int unsigned ld;
+      sr_port_t hd_port;
+      ld = ref_ld(num_dims, subnet / 2);
+      if (ref_port_minus(port) ? node[ld] != 0 : node[ld] != extent[ld]) return 0;
+      hd_port = ref_dim_port(ref_hd(num_dims, subnet / 2), subnet % 2 == 1);
+      if (!ref_port_exists(num_dims, node, extent, hd_port)) return 0;
+      return !safe_from(far_id, node, hd_port, subnet);
+    endfunction
+
+    protected function logic [MaxNetPorts-1:0] alive_from(int unsigned id, sr_coords_t node);
+      logic [MaxNetPorts-1:0] mask;
+      mask = '0;
+      for (int port = 1; port <= 2 * int'(num_dims); port++)
+        if (ref_port_exists(num_dims, node, extent, sr_port_t'(port)))
+          mask[port - 1] = !neighbor_faulty(id, sr_port_t'(port),
+                                            node_index(ref_step(node, sr_port_t'(port))));
+      return mask;
+    endfunction
+
+    // The dead-end term reads the neighbor's hd bit from kept when given, for
+    // a word built while the neighbor's own word still showed another fault map
+    protected function logic [MaxSubnets-1:0][3:0] usable_from(int unsigned id, sr_coords_t node,
+                                                               sr_ref_grid kept);
+      logic [MaxSubnets-1:0][3:0] mask;
+      sr_ref_grid face_view;
+      face_view = (kept == null) ? this : kept;
+      mask = '0;
+      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++) begin
+        int unsigned plane;
+        plane = subnet / 2;
+        for (int unsigned b = 0; b < 4; b++) begin
+          sr_port_t port;
+          sr_coords_t far_node;
+          int unsigned far_id;
+          port = ref_dim_port(b < 2 ? ref_ld(num_dims, plane) : ref_hd(num_dims, plane), b % 2 == 1);
+          if (!ref_port_exists(num_dims, node, extent, port)) continue;
+          far_node = ref_step(node, port);
+          far_id = node_index(far_node);
+          mask[subnet][b] = !neighbor_faulty(id, port, far_id) && label_of(far_id, subnet) == LabelSafe;
+          if (b < 2 && plane == ref_last_plane(num_dims) && mask[subnet][b])
+            mask[subnet][b] = !face_view.dead_end_from(far_id, far_node, port, subnet);
+        end
+      end
+      return mask;
+    endfunction
+
+    function bit hop_safe_at(int unsigned id, sr_port_t port, int unsigned subnet);
+      return safe_from(id, coords(id), port, subnet);
+    endfunction
+
+    // far_id is the node reached by an ld hop on port
+    function bit dead_end_at(int unsigned far_id, sr_port_t port, int unsigned subnet);
+      return dead_end_from(far_id, coords(far_id), port, subnet);
+    endfunction
+
+    function logic [MaxNetPorts-1:0] alive_at(int unsigned id);
+      return alive_from(id, coords(id));
+    endfunction
+
+    function logic [MaxSubnets-1:0][3:0] usable_at(int unsigned id, sr_ref_grid kept = null);
+      return usable_from(id, coords(id), kept);
+    endfunction
+
+    // Epoch, stability, settled and removal are left zero
+    function sr_sb_word_t word_at(int unsigned id);
+      sr_sb_word_t w;
+      w = '0;
+      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++)
+        w.label[subnet] = label_of(id, subnet);
+      w.usable = usable_at(id);
+      w.alive = alive_at(id);
+      return w;
+    endfunction
+
+  endclass
+
+  // MESH
+
+  class sr_ref_mesh extends sr_ref_grid;
     int unsigned hop_bound;
 
     bit          faulty[];
     bit          link_is_down[];  // node * MaxNetPorts + port - 1
-    sr_label_e   labels[];    // node * MaxSubnets + subnet
 
     // Walk memo, valid for one destination and one fault map
     protected int          memo_dst;
@@ -394,21 +593,10 @@ package sr_ref_pkg;
     protected int          edge_to[$];
 
     function new(int unsigned num_dims, sr_coords_t extent);
-      int unsigned diameter;
-      this.num_dims = num_dims;
-      this.extent = extent;
-      for (int d = int'(num_dims); d < MaxDims; d++) this.extent[d] = '0;
-      num_nodes = 1;
-      diameter = 0;
-      for (int d = 0; d < int'(num_dims); d++) begin
-        num_nodes *= int'(this.extent[d]) + 1;
-        diameter += int'(this.extent[d]);
-      end
+      super.new(num_dims, extent);
       hop_bound = 2 * diameter;
       faulty = new[num_nodes];
       link_is_down = new[num_nodes * MaxNetPorts];
-      labels = new[num_nodes * MaxSubnets];
-      foreach (labels[i]) labels[i] = LabelSafe;
       color = new[num_nodes * MaxPorts * 16];
       memo_fail = new[color.size()];
       memo_loop = new[color.size()];
@@ -420,23 +608,6 @@ package sr_ref_pkg;
     endfunction
 
     // NODES AND LINKS
-
-    function int unsigned node_index(sr_coords_t node);
-      int unsigned id;
-      id = 0;
-      for (int d = int'(num_dims) - 1; d >= 0; d--) id = id * (int'(extent[d]) + 1) + int'(node[d]);
-      return id;
-    endfunction
-
-    function sr_coords_t coords(int unsigned id);
-      sr_coords_t node;
-      node = '0;
-      for (int d = 0; d < int'(num_dims); d++) begin
-        node[d] = sr_coord_t'(id % (int'(extent[d]) + 1));
-        id = id / (int'(extent[d]) + 1);
-      end
-      return node;
-    endfunction
 
     function bit inside_mesh(sr_coords_t node);
       for (int d = 0; d < MaxDims; d++) begin
@@ -492,114 +663,55 @@ package sr_ref_pkg;
       return link_is_down[id];
     endfunction
 
+    // Both ends see a link alike, and a faulty node is faulty to every neighbor
+    virtual function bit neighbor_faulty(int unsigned id, sr_port_t port, int unsigned far_id);
+      int unsigned link_id;
+      link_id = id * MaxNetPorts + port - 1;
+      return link_is_down[link_id] || faulty[far_id];
+    endfunction
+
+    virtual function sr_label_e start_label(int unsigned id);
+      return faulty[id] ? LabelFaulty : LabelSafe;
+    endfunction
+
     // Link up and neighbor fault-free, seen from node
     function bit port_alive(sr_coords_t node, sr_port_t port);
       int unsigned id;
       if (!exists(node, port)) return 0;
-      id = node_index(neighbor(node, port));
-      return !link_down(node, port) && !faulty[id];
+      id = node_index(node);
+      return !neighbor_faulty(id, port, node_index(neighbor(node, port)));
     endfunction
 
-    // LABELS
+    // LABELS AND MASKS
 
     function sr_label_e label(sr_coords_t node, int unsigned subnet);
-      int unsigned id;
-      id = node_index(node) * MaxSubnets + subnet;
-      return labels[id];
-    endfunction
-
-    // A missing neighbor at the mesh edge does not count against the node
-    protected function bit blocked(sr_coords_t node, sr_port_t port, int unsigned subnet);
-      if (!exists(node, port)) return 0;
-      if (!port_alive(node, port)) return 1;
-      return label(neighbor(node, port), subnet) == LabelUnsafe;
+      return label_of(node_index(node), subnet);
     endfunction
 
     function void compute_labels();
-      for (int unsigned subnet = 0; subnet < MaxSubnets; subnet++) begin
-        int unsigned plane;
-        bit changed;
-        sr_port_t ld_plus;
-        sr_port_t ld_minus;
-        sr_port_t hd_port;
-        plane = subnet / 2;
-        for (int unsigned id = 0; id < num_nodes; id++)
-          labels[id * MaxSubnets + subnet] = faulty[id] ? LabelFaulty : LabelSafe;
-        if (subnet >= ref_num_subnets(num_dims)) continue;
-        ld_plus = ref_dim_port(ref_ld(num_dims, plane), 0);
-        ld_minus = ref_dim_port(ref_ld(num_dims, plane), 1);
-        hd_port = ref_dim_port(ref_hd(num_dims, plane), subnet % 2 == 1);
-
-        // Unsafe only grows, so the sweep ends at the least fixpoint
-        do begin
-          changed = 0;
-          for (int unsigned id = 0; id < num_nodes; id++) begin
-            sr_coords_t node;
-            if (labels[id * MaxSubnets + subnet] != LabelSafe) continue;
-            node = coords(id);
-            if (blocked(node, hd_port, subnet) &&
-                (blocked(node, ld_plus, subnet) || blocked(node, ld_minus, subnet))) begin
-              labels[id * MaxSubnets + subnet] = LabelUnsafe;
-              changed = 1;
-            end
-          end
-        end while (changed);
-      end
+      fill_labels();
       invalidate();
     endfunction
 
-    // ADVERTISED MASKS
-
     function logic [MaxNetPorts-1:0] alive(sr_coords_t node);
-      logic [MaxNetPorts-1:0] mask;
-      mask = '0;
-      for (int port = 1; port <= 2 * int'(num_dims); port++)
-        mask[port - 1] = port_alive(node, sr_port_t'(port));
-      return mask;
+      return alive_from(node_index(node), node);
     endfunction
 
-    function logic [MaxSubnets-1:0][3:0] usable(sr_coords_t node);
-      logic [MaxSubnets-1:0][3:0] mask;
-      mask = '0;
-      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++) begin
-        int unsigned plane;
-        plane = subnet / 2;
-        for (int unsigned b = 0; b < 4; b++) begin
-          sr_port_t port;
-          port = ref_dim_port(b < 2 ? ref_ld(num_dims, plane) : ref_hd(num_dims, plane), b % 2 == 1);
-          mask[subnet][b] = hop_safe(node, port, subnet);
-          if (b < 2 && plane == ref_last_plane(num_dims) && mask[subnet][b])
-            mask[subnet][b] = !dead_end(neighbor(node, port), port, subnet);
-        end
-      end
-      return mask;
+    function logic [MaxSubnets-1:0][3:0] usable(sr_coords_t node, sr_ref_mesh kept = null);
+      return usable_from(node_index(node), node, kept);
     endfunction
 
     function bit hop_safe(sr_coords_t node, sr_port_t port, int unsigned subnet);
-      return port_alive(node, port) && label(neighbor(node, port), subnet) == LabelSafe;
+      return safe_from(node_index(node), node, port, subnet);
     endfunction
 
-    // A last-plane neighbor reached by an ld hop onto a mesh face is a dead end
-    // when its hd hop in the subnetwork's direction exists and is not usable,
-    // since a packet there cannot turn back along ld
+    // Node is the neighbor reached by an ld hop on port
     function bit dead_end(sr_coords_t node, sr_port_t port, int unsigned subnet);
-      int unsigned ld;
-      sr_port_t hd_port;
-      ld = ref_ld(num_dims, subnet / 2);
-      if (ref_port_minus(port) ? node[ld] != 0 : node[ld] != extent[ld]) return 0;
-      hd_port = ref_dim_port(ref_hd(num_dims, subnet / 2), subnet % 2 == 1);
-      if (!exists(node, hd_port)) return 0;
-      return !hop_safe(node, hd_port, subnet);
+      return dead_end_from(node_index(node), node, port, subnet);
     endfunction
 
     function sr_sb_word_t word(sr_coords_t node);
-      sr_sb_word_t w;
-      w = '0;
-      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++)
-        w.label[subnet] = label(node, subnet);
-      w.usable = usable(node);
-      w.alive = alive(node);
-      return w;
+      return word_at(node_index(node));
     endfunction
 
     function sr_route_t route_at(sr_coords_t node, sr_port_t arrive, bit fresh, sr_coords_t dst,
@@ -972,7 +1084,8 @@ package sr_ref_pkg;
 
   // The label map keeps what each router sees at its own end of each link, so a
   // link whose two ends change at different cycles and an override that names
-  // one neighbor can be modeled. Nothing here calls the routing part above.
+  // one neighbor can be modeled. It shares the labels and masks of the grid
+  // with the mesh above and calls nothing of the route function.
 
   function automatic bit ref_epoch_newer(sr_epoch_t a, sr_epoch_t b);
     int unsigned diff;
@@ -980,96 +1093,27 @@ package sr_ref_pkg;
     return diff >= 1 && diff <= 7;
   endfunction
 
-  class sr_ref_label_map;
-    int unsigned num_dims;
-    sr_coords_t  extent;
-    int unsigned num_nodes;
-    int unsigned diameter;
-
+  class sr_ref_label_map extends sr_ref_grid;
     bit          link_up[];   // node * MaxNetPorts + port - 1, this router's own end
     bit          named[];     // override, node * MaxNetPorts + port - 1
     bit          removal[];
-    sr_label_e   labels[];    // node * MaxSubnets + subnet
 
     function new(int unsigned num_dims, sr_coords_t extent);
-      this.num_dims = num_dims;
-      this.extent = extent;
-      for (int d = int'(num_dims); d < MaxDims; d++) this.extent[d] = '0;
-      num_nodes = 1;
-      diameter = 0;
-      for (int d = 0; d < int'(num_dims); d++) begin
-        num_nodes *= int'(this.extent[d]) + 1;
-        diameter += int'(this.extent[d]);
-      end
+      super.new(num_dims, extent);
       link_up = new[num_nodes * MaxNetPorts];
       named = new[num_nodes * MaxNetPorts];
       removal = new[num_nodes];
-      labels = new[num_nodes * MaxSubnets];
       all_up();
     endfunction
 
     // NODES AND PORTS
 
     function int unsigned subnets();
-      return 2 * (num_dims - 1);
-    endfunction
-
-    function int unsigned index(sr_coords_t node);
-      int unsigned id;
-      id = 0;
-      for (int d = int'(num_dims) - 1; d >= 0; d--) id = id * (int'(extent[d]) + 1) + int'(node[d]);
-      return id;
-    endfunction
-
-    function sr_coords_t coords(int unsigned id);
-      sr_coords_t node;
-      node = '0;
-      for (int d = 0; d < int'(num_dims); d++) begin
-        node[d] = sr_coord_t'(id % (int'(extent[d]) + 1));
-        id = id / (int'(extent[d]) + 1);
-      end
-      return node;
-    endfunction
-
-    function bit has_port(int unsigned id, int unsigned port);
-      sr_coords_t node;
-      int unsigned dim;
-      if (port == 0 || port > 2 * num_dims) return 0;
-      node = coords(id);
-      dim = (port - 1) / 2;
-      if (port % 2 == 0) return node[dim] != 0;
-      return node[dim] < extent[dim];
-    endfunction
-
-    function int unsigned far_node(int unsigned id, int unsigned port);
-      sr_coords_t node;
-      int unsigned dim;
-      node = coords(id);
-      dim = (port - 1) / 2;
-      if (port % 2 == 0) node[dim] = node[dim] - 1'b1;
-      else node[dim] = node[dim] + 1'b1;
-      return index(node);
+      return ref_num_subnets(num_dims);
     endfunction
 
     function int unsigned far_port(int unsigned port);
       return (port % 2 == 0) ? port - 1 : port + 1;
-    endfunction
-
-    // Port on the given dimension, plus or minus
-    function int unsigned dim_port(int unsigned dim, bit minus);
-      return 1 + 2 * dim + (minus ? 1 : 0);
-    endfunction
-
-    // Low and high dimension of a plane: 3D xy, zy; 4D xy, yz, wz
-    function int unsigned low_dim(int unsigned plane);
-      if (plane == 0) return 0;
-      if (num_dims == 3) return 2;
-      return (plane == 1) ? 1 : 3;
-    endfunction
-
-    function int unsigned high_dim(int unsigned plane);
-      if (num_dims == 3 || plane == 0) return 1;
-      return 2;
     endfunction
 
     // FAULT MAP
@@ -1078,14 +1122,14 @@ package sr_ref_pkg;
       for (int unsigned id = 0; id < num_nodes; id++) begin
         removal[id] = 0;
         for (int unsigned port = 1; port <= MaxNetPorts; port++) begin
-          link_up[id * MaxNetPorts + port - 1] = has_port(id, port);
+          link_up[id * MaxNetPorts + port - 1] = has_port(id, sr_port_t'(port));
           named[id * MaxNetPorts + port - 1] = 0;
         end
       end
     endfunction
 
     function void set_end(int unsigned id, int unsigned port, bit up);
-      link_up[id * MaxNetPorts + port - 1] = up && has_port(id, port);
+      link_up[id * MaxNetPorts + port - 1] = up && has_port(id, sr_port_t'(port));
     endfunction
 
     function bit end_up(int unsigned id, int unsigned port);
@@ -1100,84 +1144,43 @@ package sr_ref_pkg;
 
     // The neighbor counts as faulty at this router
     function bit counts_faulty(int unsigned id, int unsigned port);
+      return neighbor_faulty(id, sr_port_t'(port), far_node(id, sr_port_t'(port)));
+    endfunction
+
+    virtual function bit neighbor_faulty(int unsigned id, sr_port_t port, int unsigned far_id);
       if (!end_up(id, port)) return 1;
       if (named[id * MaxNetPorts + port - 1]) return 1;
-      return removal[far_node(id, port)];
+      return removal[far_id];
     endfunction
 
-    // LABELS
+    // A removing router labels itself by the rule like any other, and the
+    // testbench also accepts faulty for it
+    virtual function sr_label_e start_label(int unsigned id);
+      return LabelSafe;
+    endfunction
+
+    // LABELS AND WORD
 
     function sr_label_e label(int unsigned id, int unsigned subnet);
-      return labels[id * MaxSubnets + subnet];
+      return label_of(id, subnet);
     endfunction
 
-    // Mesh edges are not faults
-    protected function bit blocked(int unsigned id, int unsigned port, int unsigned subnet);
-      if (!has_port(id, port)) return 0;
-      if (counts_faulty(id, port)) return 1;
-      return label(far_node(id, port), subnet) != LabelSafe;
-    endfunction
-
-    // Every router starts safe and unsafe only grows, so the sweep ends at the
-    // least fixpoint, which is what a router reaches by labeling from scratch
     function void compute_labels();
-      foreach (labels[i]) labels[i] = LabelSafe;
-      for (int unsigned subnet = 0; subnet < subnets(); subnet++) begin
-        int unsigned plane;
-        int unsigned ld_plus;
-        int unsigned ld_minus;
-        int unsigned hd_port;
-        bit changed;
-        plane = subnet / 2;
-        ld_plus = dim_port(low_dim(plane), 0);
-        ld_minus = dim_port(low_dim(plane), 1);
-        hd_port = dim_port(high_dim(plane), subnet % 2 == 1);
-        do begin
-          changed = 0;
-          for (int unsigned id = 0; id < num_nodes; id++) begin
-            if (labels[id * MaxSubnets + subnet] != LabelSafe) continue;
-            if (blocked(id, hd_port, subnet) && (blocked(id, ld_plus, subnet) || blocked(id, ld_minus, subnet))) begin
-              labels[id * MaxSubnets + subnet] = LabelUnsafe;
-              changed = 1;
-            end
-          end
-        end while (changed);
-      end
+      fill_labels();
     endfunction
-
-    // ADVERTISED WORD
 
     function logic [MaxNetPorts-1:0] alive(int unsigned id);
-      logic [MaxNetPorts-1:0] mask;
-      mask = '0;
-      for (int unsigned port = 1; port <= 2 * num_dims; port++)
-        mask[port - 1] = has_port(id, port) && !counts_faulty(id, port);
-      return mask;
+      return alive_at(id);
     endfunction
 
     function logic [MaxSubnets-1:0][3:0] usable(int unsigned id);
-      logic [MaxSubnets-1:0][3:0] mask;
-      mask = '0;
-      for (int unsigned subnet = 0; subnet < subnets(); subnet++) begin
-        int unsigned plane;
-        plane = subnet / 2;
-        for (int unsigned b = 0; b < 4; b++) begin
-          int unsigned port;
-          port = dim_port(b < 2 ? low_dim(plane) : high_dim(plane), b % 2 == 1);
-          mask[subnet][b] = has_port(id, port) && !counts_faulty(id, port) &&
-                            label(far_node(id, port), subnet) == LabelSafe;
-        end
-      end
-      return mask;
+      return usable_at(id);
     endfunction
 
     // Epoch, stability and settled are left zero
     function sr_sb_word_t word(int unsigned id);
       sr_sb_word_t w;
-      w = '0;
-      for (int unsigned subnet = 0; subnet < subnets(); subnet++) w.label[subnet] = label(id, subnet);
-      w.usable = usable(id);
-      w.alive = alive(id);
+      w = word_at(id);
       w.removal = removal[id];
       return w;
     endfunction

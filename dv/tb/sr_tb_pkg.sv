@@ -609,11 +609,9 @@ package sr_tb_pkg;
         bit found;
         found = 0;
         if (fault_mode)
-          for (int e = 0; e < 32 && !found; e++) begin
-            sr_ref_mesh model;
+          for (int e = 0; e < 64 && !found; e++) begin
             if (!epoch_live(sr_epoch_t'(e % 16))) continue;
-            model = (e < 16) ? epoch_map[e] : masked(sr_epoch_t'(e % 16));
-            fresh = reroute(model, id, node);
+            fresh = reroute(sr_epoch_t'(e % 16), e / 16, id, node);
             if (hop_matches(id, fresh, port, flit, header, next, arrive, expected)) begin
               found = 1;
               route = fresh;
@@ -627,6 +625,12 @@ package sr_tb_pkg;
       end else begin
         sr_tb_log::checks++;
       end
+
+      // A candidate whose next-hop route is a failure is never taken
+      `SR_CHECK(!header.route.sink,
+                $sformatf("%s packet %0d to %s: carried route %s, forwarded with the failure route %s for %s",
+                          where_port(node, port), id, node_str(packets[id].dst), route_str(route),
+                          route_str(header.route), node_str(next)));
       if (prefer_check && !route.equal)
         `SR_CHECK(route.cand_port[0] == port,
                          $sformatf("%s packet %0d: idle mesh, expected preferred port %0d",
@@ -666,9 +670,22 @@ package sr_tb_pkg;
                                                   route.plane, route.net, packets[id].ordered,
                                                   route.suspect);
       if (header.route == expected || !fault_mode) return header.route == expected;
-      return header.route == masked(header.epoch).route_at(coords[next], arrive, 1'b0, coords[packets[id].dst],
-                                                            route.plane, route.net, packets[id].ordered,
-                                                            route.suspect);
+
+      // The next router clears the bits of its own dead links at once, but the
+      // dead-end term follows the far router's word, which reaches it later and
+      // not at all in an epoch that far router no longer advertises. Its word
+      // can therefore carry either mask without the other.
+      for (int unsigned variant = 1; variant < 4; variant++) begin
+        sr_ref_mesh direct;
+        sr_ref_mesh face;
+        direct = variant[0] ? masked(header.epoch) : epoch_map[header.epoch];
+        face = variant[1] ? masked(header.epoch) : epoch_map[header.epoch];
+        if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
+                                      route.plane, route.net, packets[id].ordered, route.suspect,
+                                      direct.usable(coords[next], face), direct.alive(coords[next])))
+          return 1;
+      end
+      return 0;
     endfunction
 
     // The labels of an epoch with every link that went down since it started
@@ -686,13 +703,19 @@ package sr_tb_pkg;
     endfunction
 
     // A re-route keeps the arrival port, plane, network and suspect flag the
-    // head carries, and is fresh only at the local input
-    function sr_route_t reroute(sr_ref_mesh model, int unsigned id, int unsigned node);
+    // head carries, and is fresh only at the local input. Bit 0 of the mask
+    // variant takes the router's own word with the bits of links that went
+    // down since the epoch started cleared, bit 1 with their dead-end term.
+    function sr_route_t reroute(sr_epoch_t epoch, int unsigned variant, int unsigned id, int unsigned node);
       sr_route_t carried;
+      sr_ref_mesh direct;
+      sr_ref_mesh face;
       carried = packets[id].route;
-      return model.route_at(coords[node], packets[id].arrive, packets[id].arrive == PortLocal,
-                            coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
-                            carried.suspect);
+      direct = variant[0] ? masked(epoch) : epoch_map[epoch];
+      face = variant[1] ? masked(epoch) : epoch_map[epoch];
+      return ref_route(num_dims, coords[node], extent, packets[id].arrive, packets[id].arrive == PortLocal,
+                       coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
+                       carried.suspect, direct.usable(coords[node], face), direct.alive(coords[node]));
     endfunction
 
     // Epochs whose routes can still be in the mesh
@@ -1260,9 +1283,8 @@ package sr_tb_pkg;
       if (packets[id].state != PacketInNetwork && packets[id].state != PacketInjecting) return 0;
       if (node_dead[packets[id].dst] || node_removed[packets[id].dst]) return 1;
       if (packets[id].route.sink) return 1;
-      for (int e = 0; e < 16; e++)
-        if (epoch_live(sr_epoch_t'(e)) &&
-            (reroute(epoch_map[e], id, node).sink || reroute(masked(sr_epoch_t'(e)), id, node).sink))
+      for (int e = 0; e < 64; e++)
+        if (epoch_live(sr_epoch_t'(e % 16)) && reroute(sr_epoch_t'(e % 16), e / 16, id, node).sink)
           return 1;
       return 0;
     endfunction

@@ -80,7 +80,7 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 
 - The 3D throughput target is missed: the peak accepted throughput is 0.462 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). From an offered load of 0.45 some input buffer has its whole pool in use, and credit stalls dominate (stall accounting in `doc/verification.rst`).
 - With three faulty nodes the peak was 0.300 per live node against 0.45 (`three_faulty_nodes_3d`).
-- Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (`route_enum_3d`, `route_enum_4d`). These packets are sunk and reported, so the link-down tests accept them as routing failures, which the requirement does not.
+- A packet already under way when a single link fails is lost in the face case of the specification, where it sits in the last plane on the far ld face, reached by an ld+ hop, with its destination across the failed hd link. The model's enumeration loses 16 packet states in 3D and 27 in 4D (`route_enum_3d_transition`, `route_enum_4d_transition`). Such a packet is sunk and reported, which the requirement does not allow.
 - A head whose only candidate port goes down while its router labels a second epoch is not re-routed, and its packet hangs (`trigger_during_labeling`). A similar hang follows a faulty corner node (`fault_edge_corner`).
 - A single-flit packet caught unsent on the pins when its link falls is reported with a cut record and lost, where the specification keeps it whole (`link_down_every_flit`).
 - After a short link bounce the upstream router computes routes for the next hop from an empty word and sinks healthy packets. The specification does not yet say what a missing word means (`link_flap_skewed`).
