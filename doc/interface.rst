@@ -234,7 +234,7 @@ The last plane is P1 in 3D and P2 in 4D. The subnetwork of a packet is its plane
 Route function
 --------------
 
-The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. A route reverses the hop it arrived on only in the return after the top row detour (steps 2 and 5) and in a deroute at the ld = 0 face (step 8). Plane numbers beyond the build's last plane and destinations outside the extent are not used.
+The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), the VC of its class on which it arrives (VC0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. A route reverses the hop it arrived on only in the return after the top row detour (steps 2 and 5) and in a deroute at the ld = 0 face (step 8). Plane numbers beyond the build's last plane and destinations outside the extent are not used.
 
 The last plane's hd dimension (y in 3D, z in 4D) is also the hd dimension of the plane before it. Its top row is the set of nodes with ``c[hd] = extent[hd]`` for that dimension, and an ld face of the last plane is the set of nodes with ``c[ld] = 0`` or ``c[ld] = extent[ld]`` for the last plane's ld dimension (z in 3D, w in 4D).
 
@@ -253,7 +253,7 @@ The steps below give the route exactly. The testbench reference model implements
 5. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``, with two changes:
 
    - Return. In the last plane's inc network a packet that arrived on the hd+ port (it came down by the top row detour) may take the hd+ hop back on that port, so ``a`` is not excluded for the hd hop.
-   - Hold. A 4D packet that is not fresh, was in P0's inc network before ``c`` and enters P1's inc network with ``off[y] < 0`` (it came through escape E1) has ``uL`` false at ``c``. A y- hop on VC0 right after an x hop on VC0 would close the cycle x VC0, y- VC0, x VC1, y+ VC0, so the packet leaves ``c`` by z+ (hd hop or escape E1) and corrects y after it.
+   - Hold. A 4D packet that arrives at ``c`` on an x port on VC0 of its class, so it was in P0's inc network before ``c``, and enters P1's inc network with ``off[y] < 0`` (it came through escape E1) has ``uL`` false at ``c``. The hold is keyed on the arrival, not on the route carried, so a re-route at ``c`` keeps it. A y- hop on VC0 right after an x hop on VC0 would close the cycle x VC0, y- VC0, x VC1, y+ VC0, so the packet leaves ``c`` by z+ (hd hop or escape E1) and corrects y after it.
 
 6. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
 7. Face rule, in the last plane only. When both hops exist, ``uL`` and ``uH`` hold, ``|off[ld]| = 1`` and the ld hop leads onto an ld face, the ld hop is not offered (``uL`` becomes false) unless the guard would refuse the hd hop, that is unless ``|off[hd]| = 1`` and either the network is dec or ``c[hd] + 1 = extent[hd]``. A packet on a face that arrived there by an ld hop can only deroute back the way it came, so on the fault-free mesh no packet steps onto a face while hd offset remains, except where the guard leaves no other choice.
@@ -287,7 +287,7 @@ The route offers the candidates and the router chooses among them when the head 
 - With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is held by another packet.
 - With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
 - An ordered packet waits for candidate 0.
-- A candidate whose next-hop route (computed for that port as usual) is a failure is not taken. A head left with no candidate whose port is up and whose next-hop route is not a failure is treated as a head whose every candidate port is down (see Heads and epochs), so it is re-routed once the new labels are stable. This matters only for a head that carries a route computed under older labels.
+- While the phase is not idle, a candidate whose next-hop route (computed for that port as usual) is a failure is not taken, unless the head has already been re-routed at this router. A head left with no candidate whose port is up and whose next-hop route is not a failure is treated as a head whose every candidate port is down (see Heads and epochs), so it is re-routed once the new labels are stable. A head in idle, and a head already re-routed here, is forwarded on its candidates as they are, and a failure is sunk by the next router. The rule therefore re-routes a head at most once per router and never holds one for good.
 
 Residual failures
 -----------------
@@ -421,7 +421,7 @@ Every route a router computes carries ``route`` of its epoch state in the header
 We add these rules for the input ports:
 
 - A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head rewound after its port went down (see Link down at the sender) is no longer allocated, and its bit is set again when its epoch is older than ``target``.
-- A re-route recomputes the route for this router with the arrival port of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. At the local input the head is re-routed as fresh.
+- A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
 - The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
 - The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the neighbor words of that epoch.
