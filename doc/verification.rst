@@ -68,6 +68,68 @@ test                              purpose
 ``three_faulty_nodes_3d``         uniform random traffic with three faulty nodes, accepted throughput per live node
 ================================  =================================================================================================
 
+Output port testbench
+=====================
+
+``tb_output_port`` holds ``sr_crossbar``, one ``sr_output_port`` per network port and ``sr_local_output``, built for 3D and 4D. Around them it models the input VCs and both allocators, a link partner per port and the receiver at the far end of every link. The link partner delivers flits and credits in order after a fixed latency of at most W, loses whatever is on the wire when either end falls, lets the two ends fall up to K cycles apart and rise at different cycles, and keeps each end down for at least two cycles. The receiver places every flit in its VC's reserved slots or in the pool, forwards it after three cycles (or after random stalls, or never while its VC is blocked), returns its credit through a credit register and drives the credit-init bits of the Credit-init section. A flit left in its buffer from before the link fell returns no credit.
+
+The specification does not describe the ports between the allocators and the output ports, so the bench assumes the following. A flit selected on ``sel_i`` in cycle t is on ``flit_o`` in t + 1. ``ovc_credit_o`` in cycle t already counts the flit on ``sel_i`` in t and the credit on ``credit_i`` in t - 1. ``ovc_free_o`` is low from the cycle ``alloc_i`` arrives up to the cycle after the tail passes ``sel_i``. A network port may hold its VCs back while its link is down. Allocations reach a network port from the second cycle after its link rises, as the registered ``port_up`` of the input VCs gives, and the local port takes an allocation and a speculative head in the first cycle after reset.
+
+The sender model keeps ``out[v]``, the credit-init state of every VC and of the pool, and the VCs held. It checks:
+
+- every flit on the pins against the flit selected in the cycle before, no flit while the link was down in that cycle, and none that was not granted,
+- that a flit counts as sent only with ``link_up_i`` high, and that every flit sent is allowed by the rule of the Credits section,
+- ``ovc_credit_o`` against the rule in every cycle, with one cycle of grace after a credit-init bit is taken,
+- ``ovc_free_o`` against the VCs held, and that all VCs are released and all credits cleared in the first cycle the link is low,
+- that credit-init bits are taken only while the sender waits for them (the receiver repeats them until the first flit arrives),
+- at the receiver, that the pool never holds more than 24 flits and no VC more than 16 of them,
+- one unconfirmed record for each packet whose tail was sent in the 22 cycles before the link fell and no other record, each held until taken and offered within 400 cycles,
+- at the local port, every flit ejected in order per class, held while ``eject_ready_i`` is low, and valid from the cycle after it is selected,
+- that outputs stay quiet in reset and that the model restarts with the port after a reset in mid-traffic.
+
+The ``epoch`` field of a record is not compared, because the output port has no epoch input. A second fall within 22 cycles of a rise, the overflow of the record history and a link down for a single cycle are not generated. ``sr_local_input`` has no testbench of its own and is covered by the mesh tests only.
+
+==========================  ============================================================================================
+test                        purpose
+==========================  ============================================================================================
+``out*_random_seed*``       random traffic on every port, backpressure, blocked VCs and link drops at any flit
+``out3d_short_link_seed7``  the same with a link latency of one cycle
+``out*_reset_seed*``        random traffic with resets in mid-traffic, each followed by an access in its first cycle
+``out*_rate_seed*``         one to four VCs streaming without end, ejection in each class alone, a 17-flit packet
+``out*_blocked_seed*``      two VCs of one class blocked downstream while the other class streams
+``out*_cut_seed*``          22 single-flit tails before a fall, then the link down at every flit of 1, 2, 5 and 17-flit packets, with the flit unsent or lost on the wire
+==========================  ============================================================================================
+
+The rates below were measured by ``make test TESTS="out*_rate_seed* out*_blocked_seed*"`` on a 27-cycle credit loop, with the same figures in both builds.
+
+===============================  ==========  ===============
+case                             measured    specification
+===============================  ==========  ===============
+1 VC streaming                   0.667       0.667
+2 VCs streaming                  0.889       0.889
+3 VCs streaming                  1.000       1
+4 VCs streaming                  1.000       1
+other class, two VCs blocked     0.222       6 per loop
+===============================  ==========  ===============
+
+Rows M30 to M38 of the mutant table were drawn for these units with ``draw_mutants.py`` (four in the output port, one in the crossbar, two in each local port) and written to the table before any of them was run. Each was then run once with ``run_mutants.py``.
+
+=====  =============  ===================  ==========================================================================
+row    unit           test                 result
+=====  =============  ===================  ==========================================================================
+M30    output port    out3d_random_seed1   killed, ``ovc_free_o`` low on a VC that is not held
+M31    output port    out3d_random_seed1   killed by the port's own history assertion
+M32    output port    out3d_random_seed1   killed, an unconfirmed record not offered within 400 cycles
+M33    output port    out3d_random_seed1   killed, a record that no link fall called for
+M34    crossbar       out3d_random_seed1   killed by the crossbar's own one-reader assertion
+M35    local output   out3d_random_seed1   killed, ``ovc_free_o`` of a local VC stuck low
+M36    local output   out3d_random_seed1   killed, ``ovc_free_o`` high on a VC the local port lacks
+M37    local input    backpressure         survived (the test passed), see below
+M38    local input    backpressure         killed, a route that differs from the model's
+=====  =============  ===================  ==========================================================================
+
+M37 stops the local input from raising ``inject_ready_o`` for the class whose turn it is when that class has space. The mesh test ``backpressure`` still passes with it. No test yet checks that both classes keep injecting when both offer flits in every cycle at one node, which is what the Local port section asks for, so the row stays open until such a test exists. It was not proved equivalent.
+
 Throughput
 ==========
 
