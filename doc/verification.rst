@@ -48,11 +48,13 @@ test                              purpose
 ``mesh_single_vc_stream``         one VC streaming alone, rate against the stated limit
 ``uniform_3d_seed*``              4x4x4 uniform random, 9-flit packets, both classes, accepted throughput
 ``uniform_4d_seed*``              3x3x3x3 uniform random, both classes, all checks
-``o1_response_drain``             responses keep flowing while an NI holds its request ready low
+``o1_response_drain``             two NIs hold request ready low while responses to them back up; each ejects at least two response flits per credit loop, the guarantee between the classes
 ``o2_many_to_one``                many sources to one destination in one class
 ``o3_back_to_back``               short packets queued behind a blocked head in one VC
 ``backpressure``                  random eject ready everywhere at moderate load
 ``reset_traffic``                 reset of the whole mesh in mid-traffic, then traffic again
+``router_reset_alone_*``          one interior router reset alone at 0.3 offered load, for 400 cycles and then for 40, with both ends of its links down while it is in reset: quiet outputs in reset, an access in the first cycle after, a head offered then taken only after the router runs its epoch, every router on the newest epoch, loss only inside the router and on its links, traffic through it again, counters
+``mesh_counters_3d``, ``_4d``     ``FLIT_IN``, ``FLIT_OUT`` and ``ERRORS`` of every router against the monitors after a traffic run
 ``label_*``                       join after reset, link down at interior, edge and corner links, node faults, two adjacent nodes, override, removal, skewed and repeated flaps, triggers while labeling and draining, a drain bit held, one router reset, random link changes; labels and masks against the model's fixpoint, epoch order, phase rules, the indication and the refresh bound
 ``reconfig_record_queue*``        records offered by every port in one cycle, overflow, pop while pushing, epoch-change records
 ``link_down_3d_*``, ``_4d_*``     a link at an interior, edge or corner position goes down at 50% load: cycles until every router runs the new epoch, lost packets each reported by a record

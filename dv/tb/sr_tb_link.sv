@@ -4,6 +4,8 @@ module sr_tb_link
     parameter sr_cfg_t Cfg = SrCfg3d
 ) (
     input logic clk_i,
+    input logic rst_a_ni,  // reset of the router at each end
+    input logic rst_b_ni,
 
     input  logic         up_a_i,
     input  sr_flit_t     flit_a_i,
@@ -78,6 +80,15 @@ module sr_tb_link
       sideband_a_o.valid = 1'b0;
     end
   end
+
+  // ROUTER RESET
+
+  // The link controller holds link_up low at both ends while the router at
+  // either end is in reset
+  always @(posedge clk_i)
+    if (!rst_a_ni || !rst_b_ni)
+      `SR_CHECK(!up_a_i && !up_b_i, $sformatf("link %m: link_up high at end %s while a router on the link is in reset",
+                                               up_a_i ? "A" : "B"));
 
   // CREDIT CHECK AT THE SENDER PINS
 

@@ -78,6 +78,40 @@ module tb_mesh;
   longint      cut_cycle [NumNodes][NumNetPorts];
   longint      last_cut_cycle = -1;
 
+  // SINGLE ROUTER RESET
+
+  typedef enum int {
+    ApbIdle,        // no transfer around the reset
+    ApbFirstRead,   // setup in the last reset cycle, ID read in the first cycle after
+    ApbHeldWrite    // IRQ_ENABLE write whose access phase is held through the reset
+  } reset_apb_e;
+
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [31:0] IdValue = 32'h5352_0001;
+  localparam logic [31:0] IrqEnableValue = 32'h9;
+
+  logic        router_rst_n    [NumNodes];
+  bit          router_reset    [NumNodes];     // rst_ni of this router alone held low
+  bit          reset_before    [NumNodes];     // in reset at the previous falling edge
+  longint      reset_at        [NumNodes];     // scheduled cycles, -1 when none
+  longint      release_at      [NumNodes];
+  reset_apb_e  reset_apb       [NumNodes];
+  bit          apb_manual      [NumNodes];     // the reset scenario drives APB itself
+  bit          poll_paused     [NumNodes];     // no agent polls, EPOCH has no value before the join
+  bit          rejoin_wait     [NumNodes];
+  longint      rejoin_run      [NumNodes];     // cycle of the first run after reset, from the EPOCH interrupt
+  longint      change_low      [NumNodes];     // first cycle after release with epoch_change_o low
+  int          first_offer     [NumNodes][2];  // packet offered in the first cycle after release
+  int          first_take_id   [NumNodes][2];
+  longint      first_take      [NumNodes][2];
+  int          head_node       [int unsigned]; // router whose input last took the head of a packet
+  int unsigned reset_lost      [$];            // packets inside the router or unseen on its links
+  int unsigned reset_unseen    [$];
+  int unsigned reset_skew = 12;                // link ends rise up to this many cycles after release
+  longint      base_sent       [NumNodes][NumNetPorts];
+  longint      base_received   [NumNodes][NumNetPorts];
+  int unsigned base_records    [NumNodes][MaxPorts];
+
   // MANAGEMENT AGENT STATE
 
   typedef enum int {
@@ -125,6 +159,13 @@ module tb_mesh;
   longint      last_poll    [NumNodes];
   bit          change_before[NumNodes];
 
+  // Response flits ejected per router, and the two flits per 28-cycle credit
+  // loop guaranteed to one VC, over windows of ten loops less one for alignment
+  localparam int ResponseWindow = 10 * 28;
+  localparam int ResponseFloor = 2 * 9;
+  longint response_flits[NumNodes];
+  longint window_base   [NumNodes];
+
   // Link flit counter for rate measurement
   int     count_node = -1;
   int     count_port = 0;
@@ -169,11 +210,13 @@ module tb_mesh;
   // ROUTERS AND LINKS
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
+    assign router_rst_n[n] = rst_n && !router_reset[n];
+
     // Fixed-build wrappers are verilated once as hierarchical blocks
     if (NumDims == 4) begin : g_4d
       sr_router_4d u_router (
           .clk_i         (clk),
-          .rst_ni        (rst_n),
+          .rst_ni        (router_rst_n[n]),
           .node_i        (node_coords(n)),
           .extent_i      (Extent),
           .link_up_i     (link_up[n]),
@@ -197,7 +240,7 @@ module tb_mesh;
     end else begin : g_3d
       sr_router_3d u_router (
           .clk_i         (clk),
-          .rst_ni        (rst_n),
+          .rst_ni        (router_rst_n[n]),
           .node_i        (node_coords(n)),
           .extent_i      (Extent),
           .link_up_i     (link_up[n]),
@@ -229,6 +272,8 @@ module tb_mesh;
             .Cfg(Cfg)
         ) u_link (
             .clk_i       (clk),
+            .rst_a_ni    (router_rst_n[n]),
+            .rst_b_ni    (router_rst_n[n+Stride]),
             .up_a_i      (link_up[n][2*d]),
             .flit_a_i    (flit_out[n][2*d]),
             .credit_a_i  (credit_out[n][2*d]),
@@ -281,6 +326,10 @@ module tb_mesh;
       first_ready = -1;
     end
 
+    // One router alone, its links drop at both ends in the cycle it enters reset
+    for (int n = 0; n < node_count; n++) reset_before[n] = router_reset[n];
+    if (env != null) router_reset_control();
+
     // Link state for this cycle
     if (env != null) cut_unsent();
     apply_link_events();
@@ -288,6 +337,7 @@ module tb_mesh;
       for (int p = 0; p < int'(NumNetPorts); p++)
         link_up[n][p] = link_enable[n][p] && cycle >= link_rise[n][p];
     if (env != null) link_changes();
+    if (env != null) router_reset_losses();
 
     if (!rst_n || env == null) begin
       for (int n = 0; n < node_count; n++) begin
@@ -312,6 +362,7 @@ module tb_mesh;
           // flit_in was settled before link_up changed at this edge, so a
           // flit counts only where this cycle's link_up is high
           if (flit_in[n][p].valid && link_up[n][p]) begin
+            if (flit_in[n][p].head) head_node[flit_in[n][p].data[HeadPayloadLsb+:IdWidth]] = n;
             env.link_received(n, p, flit_in[n][p]);
             if (env.latency_enable && flit_in[n][p].head)
               env.head_in(n, sr_port_t'(p + 1), flit_in[n][p]);
@@ -327,22 +378,31 @@ module tb_mesh;
         change_before[n] = epoch_change[n];
         env.epoch_change_now[n] = epoch_change[n];
 
+        // A router entering reset in this cycle takes and offers nothing,
+        // although its outputs read here are still those from before
         for (int c = 0; c < 2; c++) begin
           bit             ready;
           bit             valid;
           sr_local_flit_t flit;
           ready = env.eject_ready(n, c);
           eject_ready[n][c] = ready;
-          env.eject_step(n, c, eject_valid[n][c], ready, eject_flit[n][c]);
-          env.inject_step(n, c, inject_ready[n][c], valid, flit);
+          if (c == 1 && eject_valid[n][c] && ready && !router_reset[n]) response_flits[n]++;
+          env.eject_step(n, c, eject_valid[n][c] && !router_reset[n], ready, eject_flit[n][c]);
+          env.inject_step(n, c, inject_ready[n][c] && !router_reset[n], valid, flit);
           inject_valid[n][c] = valid;
           inject_flit[n][c] = flit;
           if (inject_ready[n][c] && first_ready < 0) first_ready = cycle;
+          if (release_at[n] >= 0) local_after_reset(n, c, valid, flit);
         end
+        if (reset_before[n]) router_quiet_check(n);
+        if (release_at[n] >= 0) rejoin_watch(n);
         irq_monitor(n);
       end
       agent_poll();
-      for (int n = 0; n < node_count; n++) apb_step(n);
+      for (int n = 0; n < node_count; n++) begin
+        if (apb_manual[n]) apb_manual_step(n);
+        if (!apb_manual[n]) apb_step(n);
+      end
       env.watchdog();
     end
   end
@@ -536,13 +596,13 @@ module tb_mesh;
     if (!mgmt_poll) return;
     if (epoch_watch)
       for (int n = 0; n < node_count; n++)
-        if (apb_ops[n].size() == 0) apb_push(n, OpReadEpoch, RegEpoch, '0);
+        if (apb_ops[n].size() == 0 && !poll_paused[n]) apb_push(n, OpReadEpoch, RegEpoch, '0);
     for (int n = 0; n < node_count; n++)
-      if (cycle < hot_until[n] && cycle - last_poll[n] >= 8 && apb_ops[n].size() == 0) begin
+      if (cycle < hot_until[n] && cycle - last_poll[n] >= 8 && apb_ops[n].size() == 0 && !poll_paused[n]) begin
         apb_push(n, OpReadCount, RegRecordCount, '0);
         last_poll[n] = cycle;
       end
-    if (apb_ops[poll_next].size() == 0) begin
+    if (apb_ops[poll_next].size() == 0 && !poll_paused[poll_next]) begin
       apb_push(poll_next, OpReadEpoch, RegEpoch, '0);
       apb_push(poll_next, OpReadCount, RegRecordCount, '0);
       last_poll[poll_next] = cycle;
@@ -558,6 +618,246 @@ module tb_mesh;
       `SR_CHECK(inject_ready[n] == '0,
                 $sformatf("router %s: inject_ready_o high during reset", env.node_str(n)));
     end
+  endfunction
+
+  // SINGLE ROUTER RESET STEPS
+
+  function automatic void router_reset_control();
+    for (int n = 0; n < node_count; n++) begin
+      if (cycle == reset_at[n] && !router_reset[n]) begin
+        router_reset[n] = 1;
+        reset_enter(n);
+      end else if (cycle == release_at[n] && router_reset[n]) begin
+        router_reset[n] = 0;
+        reset_leave(n);
+      end
+
+      // A router without an epoch starts none, so the rise of its links is
+      // never merged into the epoch it last advertised before the reset
+      if (router_reset[n] || (release_at[n] >= 0 && cycle <= release_at[n] + reset_skew + 1))
+        env.advertised[n] = env.newest_epoch;
+    end
+  endfunction
+
+  function automatic void reset_enter(int unsigned n);
+    // Both ends of every link of the router drop in this cycle
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      if (port_exists(n, p)) begin
+        link_enable[n][p] = 0;
+        link_enable[neighbor_of(n, p)][p ^ 1] = 0;
+      end
+
+    // The NI abandons a packet it was injecting and closes the one it was taking
+    for (int c = 0; c < 2; c++) begin
+      int unsigned slot;
+      slot = n * 2 + c;
+      if (env.inject_id[slot] >= 0 && env.inject_index[slot] > 0) begin
+        $display("router %s NI abandons packet %0d after %0d flits", env.node_str(n), env.inject_id[slot],
+                 env.inject_index[slot]);
+        env.inject_id[slot] = -1;
+        env.inject_index[slot] = 0;
+        env.inject_offered[slot] = 0;
+      end
+      env.eject_id[slot] = -1;
+      env.eject_last_stall[slot] = 0;
+    end
+
+    // Worms sent on the router's links whose head no neighbor has taken. The
+    // wire lists are read before the link drop clears them.
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      for (int v = 0; v < int'(NumVcs); v++) begin
+        int key;
+        key = (int'(n) * int'(MaxNetPorts) + p) * int'(NumVcs) + v;
+        if (env.wire_worms.exists(key))
+          foreach (env.wire_worms[key][i]) begin
+            int unsigned id;
+            id = env.wire_worms[key][i];
+            if (!head_node.exists(id) || head_node[id] == int'(n)) reset_unseen.push_back(id);
+          end
+      end
+
+    // Worms on the links into the router, for the report
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      if (port_exists(n, p)) begin
+        int unsigned direction;
+        direction = neighbor_of(n, p) * MaxNetPorts + (p ^ 1);
+        for (int v = 0; v < int'(NumVcs); v++) begin
+          int     key;
+          int     worms[$];
+          int     tails[$];
+          longint tail_cycles[$];
+          key = int'(direction) * int'(NumVcs) + v;
+          if (env.wire_worms.exists(key)) worms = env.wire_worms[key];
+          if (env.recent_tail_id.exists(int'(direction))) begin
+            tails = env.recent_tail_id[direction];
+            tail_cycles = env.recent_tail_cycle[direction];
+          end
+          if (env.sent_open[direction][v] >= 0 || worms.size() != 0)
+            $display("router %s port %0d VC %0d at reset: open worm %0d, tail not received %p, recent tails %p at %p",
+                     env.node_str(neighbor_of(n, p)), (p ^ 1) + 1, v, env.sent_open[direction][v], worms, tails,
+                     tail_cycles);
+        end
+      end
+
+    // Management agent: a transfer already sampled completes, the rest is dropped
+    if (apb_phase[n] == 2) apb_step(n);
+    apb_ops[n].delete();
+    apb_phase[n] = 0;
+    apb_req[n] = '0;
+    apb_manual[n] = 1;
+    poll_paused[n] = 1;
+    irq_enabled[n] = '0;
+    irq_pending[n] = 0;
+    epoch_irq[n] = -1;
+    run_epoch[n] = env.newest_epoch + 4'd8;
+    run_cycle[n] = -1;
+    for (int e = 0; e < 16; e++) epoch_record[n][e] = 0;
+
+    // Counters start again from zero
+    for (int p = 0; p < int'(NumNetPorts); p++) begin
+      base_sent[n][p] = env.sent_count[n * MaxNetPorts + p];
+      base_received[n][p] = env.received_count[n * MaxNetPorts + p];
+    end
+    for (int p = 0; p <= int'(NumNetPorts); p++) base_records[n][p] = env.packet_records[n][p];
+    $display("router %s enters reset at cycle %0d", env.node_str(n), cycle);
+  endfunction
+
+  // Each link end rises on its own cycle after the release, never in it
+  function automatic void reset_leave(int unsigned n);
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      if (port_exists(n, p)) begin
+        int unsigned far;
+        far = neighbor_of(n, p);
+        link_enable[n][p] = 1;
+        link_rise[n][p] = cycle + 1 + $urandom_range(reset_skew);
+        link_enable[far][p ^ 1] = 1;
+        link_rise[far][p ^ 1] = cycle + 1 + $urandom_range(reset_skew);
+      end
+    rejoin_wait[n] = 1;
+    rejoin_run[n] = -1;
+    change_low[n] = -1;
+    $display("router %s leaves reset at cycle %0d", env.node_str(n), cycle);
+  endfunction
+
+  // Packets held in the router, and those only on its outgoing wires, are
+  // lost without a record. The link drop has marked the rest of the packets
+  // on its links, and their records are required.
+  function automatic void router_reset_losses();
+    for (int n = 0; n < node_count; n++) begin
+      int unsigned held;
+      if (cycle != reset_at[n]) continue;
+      held = 0;
+      foreach (env.inflight[id])
+        if (env.packets[id].state == PacketInNetwork && env.packets[id].at_node == n &&
+            !env.packets[id].affected) begin
+          reset_lost.push_back(id);
+          env.exclude(id);
+          held++;
+        end
+      foreach (reset_unseen[i]) begin
+        reset_lost.push_back(reset_unseen[i]);
+        env.exclude(reset_unseen[i]);
+      end
+      $display("router %s reset: %0d packets inside it and %0d on its outgoing wires are lost", env.node_str(n),
+               held, reset_unseen.size());
+      reset_unseen.delete();
+    end
+  endfunction
+
+  // Outputs read here are those of a cycle in reset
+  function automatic void router_quiet_check(int unsigned n);
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      `SR_CHECK(!flit_out[n][p].valid && !credit_out[n][p].valid && credit_out[n][p].init == '0 &&
+                !sideband_out[n][p].valid,
+                $sformatf("router %s port %0d in reset: flit valid %0d, credit valid %0d, credit-init %b, sideband valid %0d",
+                          env.node_str(n), p + 1, flit_out[n][p].valid, credit_out[n][p].valid,
+                          credit_out[n][p].init, sideband_out[n][p].valid));
+    `SR_CHECK(inject_ready[n] == '0 && eject_valid[n] == '0,
+              $sformatf("router %s in reset: inject_ready_o %b, eject_valid_o %b", env.node_str(n), inject_ready[n],
+                        eject_valid[n]));
+    `SR_CHECK(!apb_rsp[n].pready && !apb_rsp[n].pslverr && apb_rsp[n].prdata == '0,
+              $sformatf("router %s in reset: pready %0d, pslverr %0d, prdata %h", env.node_str(n), apb_rsp[n].pready,
+                        apb_rsp[n].pslverr, apb_rsp[n].prdata));
+    `SR_CHECK(!irq[n], $sformatf("router %s in reset: irq_o high", env.node_str(n)));
+  endfunction
+
+  // The local input after the release: the offer of the first cycle, the
+  // first head taken and the epoch-change indication
+  function automatic void local_after_reset(int unsigned n, int unsigned c, bit valid, sr_local_flit_t flit);
+    if (cycle < release_at[n]) return;
+    if (cycle == release_at[n]) begin
+      first_offer[n][c] = (valid && flit.head) ? env.inject_id[n * 2 + c] : -1;
+      first_take[n][c] = -1;
+      first_take_id[n][c] = -1;
+      `SR_CHECK(first_offer[n][c] >= 0,
+                $sformatf("router %s: the NI offers no head on class %0d in the first cycle after reset", env.node_str(n), c));
+      `SR_CHECK(!inject_ready[n][c],
+                $sformatf("router %s: inject_ready_o[%0d] high in the first cycle after reset", env.node_str(n), c));
+      `SR_CHECK(epoch_change[n],
+                $sformatf("router %s: epoch_change_o low in the first cycle after reset", env.node_str(n)));
+    end
+    if (first_take[n][c] < 0 && valid && flit.head && inject_ready[n][c]) begin
+      first_take[n][c] = cycle;
+      first_take_id[n][c] = flit.data[HeadPayloadLsb+:IdWidth];
+    end
+    if (change_low[n] < 0 && rejoin_wait[n] && !epoch_change[n]) change_low[n] = cycle;
+  endfunction
+
+  // The first run after reset raises the EPOCH interrupt two cycles later
+  function automatic void rejoin_watch(int unsigned n);
+    if (!rejoin_wait[n] || !irq[n] || irq_before[n]) return;
+    rejoin_run[n] = cycle - 2;
+    rejoin_wait[n] = 0;
+    poll_paused[n] = 0;
+    $display("router %s runs its first epoch after reset in cycle %0d", env.node_str(n), rejoin_run[n]);
+  endfunction
+
+  // APB around the release, driven here instead of by the agent
+  function automatic void apb_manual_step(int unsigned n);
+    sr_apb_req_t request;
+    request = '0;
+    request.pstrb = 4'hf;
+    case (reset_apb[n])
+      ApbFirstRead:
+        if (cycle == release_at[n] - 1 || cycle == release_at[n]) begin
+          request.psel = 1'b1;
+          request.penable = cycle == release_at[n];
+          request.paddr = RegId;
+        end
+      ApbHeldWrite:
+        if (cycle >= reset_at[n] + 2 && cycle <= release_at[n]) begin
+          request.psel = 1'b1;
+          request.penable = cycle > reset_at[n] + 2;
+          request.paddr = RegIrqEnable;
+          request.pwrite = 1'b1;
+          request.pwdata = IrqEnableValue;
+        end
+      default: ;
+    endcase
+    apb_req[n] = request;
+
+    // Sampled at the rising edge that ends the first cycle after reset
+    if (cycle == release_at[n]) begin
+      apb_ready[n] = 0;
+      apb_error[n] = 1;
+      apb_rdata[n] = 32'hdead_beef;
+    end
+    if (cycle != release_at[n] + 1) return;
+    case (reset_apb[n])
+      ApbFirstRead: begin
+        `SR_CHECK(apb_ready[n] && !apb_error[n] && apb_rdata[n] == IdValue,
+                  $sformatf("router %s: ID read in the first cycle after reset, pready %0d pslverr %0d prdata %h, expected %h",
+                            env.node_str(n), apb_ready[n], apb_error[n], apb_rdata[n], IdValue));
+      end
+      ApbHeldWrite: begin
+        `SR_CHECK(apb_ready[n] && !apb_error[n],
+                  $sformatf("router %s: IRQ_ENABLE write held through reset, pready %0d pslverr %0d in the first cycle after",
+                            env.node_str(n), apb_ready[n], apb_error[n]));
+        irq_enabled[n] = IrqEnableValue[3:0];
+      end
+      default: ;
+    endcase
+    apb_manual[n] = 0;
   endfunction
 
   function automatic void flit_id(sr_flit_t flit, output int unsigned id, output int unsigned index);
@@ -925,13 +1225,23 @@ module tb_mesh;
     end
   endtask
 
-  // Requests to two nodes are held while responses to them must drain
+  // Requests to two nodes are held while responses to them must drain.
+  // Credits: "The other class thus moves at least six flits per credit loop
+  // on the link, and each of its VCs at least two, which is the guarantee the
+  // two classes give each other." Local port: "A blocked class never holds up
+  // the other." A held node ejects one response at a time over one VC of one
+  // link, so while enough response flits for it are in the network it must
+  // eject at least two of them per credit loop. Responses are offered above
+  // that rate and need not all arrive during the hold.
   task automatic test_o1_response_drain();
     int unsigned held[2];
     int unsigned responses[$];
     longint      hold_end;
-    int unsigned late;
-    int unsigned first_late;
+    longint      check_start;
+    longint      worst[2];
+    int unsigned windows;
+    int unsigned short_windows;
+    int unsigned requests_held;
     held[0] = interior_node();
     held[1] = NumNodes - 1 - interior_node();
     start_mesh(8, 300);
@@ -945,42 +1255,77 @@ module tb_mesh;
           for (int i = 0; i < 3; i++) void'(env.add_packet(n, held[h], 0, 9, 0));
     wait_cycles(500);
 
-    // Responses between the held nodes and from everyone else
-    while (cycle < hold_end - 1500) begin
+    // Responses between the held nodes and from everyone else, far above
+    // what one eject channel takes, checked once they have backed up
+    check_start = -1;
+    worst = '{-1, -1};
+    windows = 0;
+    short_windows = 0;
+    while (cycle < hold_end) begin
       int unsigned src;
       int unsigned dst;
       dst = held[$urandom_range(1)];
       src = $urandom_range(NumNodes - 1);
       if (src != dst && env.source_queue[src * 2 + 1].size() < 2)
-        responses.push_back(env.add_packet(src, dst, 1, $urandom_range(17, 1), $urandom_range(1)));
+        responses.push_back(env.add_packet(src, dst, 1, $urandom_range(MaxFlits, 1), $urandom_range(1)));
       wait_cycles(4);
-    end
-    while (cycle < hold_end) wait_cycles(1);
-
-    // Every response was delivered while the requests were still held
-    late = 0;
-    foreach (responses[i])
-      if (env.packets[responses[i]].state != PacketDelivered) begin
-        if (late == 0) first_late = responses[i];
-        late++;
+      if (check_start < 0 && responses.size() != 0 && cycle >= env.packets[responses[0]].created + 1000) begin
+        check_start = cycle;
+        foreach (held[h]) window_base[held[h]] = response_flits[held[h]];
       end
-    $display("responses offered during the hold: %0d, not delivered by its end: %0d", responses.size(),
-             late);
-    if (late != 0)
-      $display("first late response %0d from %s to %s, injected in cycle %0d, head at %s input %0d, route %s",
-               first_late, env.node_str(env.packets[first_late].src),
-               env.node_str(env.packets[first_late].dst), env.packets[first_late].injected,
-               env.node_str(env.packets[first_late].at_node), env.packets[first_late].arrive,
-               route_str(env.packets[first_late].route));
-    `SR_CHECK(responses.size() > 100, "too few responses offered");
+      if (check_start >= 0 && cycle >= check_start + ResponseWindow) begin
+        foreach (held[h]) response_window(held[h], responses, check_start, worst[h], windows, short_windows);
+        check_start = cycle;
+      end
+    end
 
-    // Release, so the report also says whether the late ones drain
+    // The requests were still backed up when the hold ended
+    requests_held = 0;
+    for (int unsigned id = 0; id < env.num_packets; id++)
+      if (env.packets[id].msg_class == 0 && env.packets[id].state == PacketInNetwork) requests_held++;
+    $display("responses offered during the hold: %0d, windows checked: %0d, below the guaranteed rate: %0d",
+             responses.size(), windows, short_windows);
+    $display("fewest response flits ejected in a window of %0d cycles: %0d at %s, %0d at %s, guaranteed %0d",
+             ResponseWindow, worst[0], env.node_str(held[0]), worst[1], env.node_str(held[1]), ResponseFloor);
+    $display("requests in the network at the end of the hold: %0d", requests_held);
+    `SR_CHECK(windows >= 10, $sformatf("only %0d windows had enough responses waiting to be checked", windows));
+    `SR_CHECK(requests_held >= 100, $sformatf("only %0d requests held in the network", requests_held));
+
+    // Release, every packet of both classes then drains
     foreach (held[h]) env.eject_hold[held[h] * 2] = 0;
-    drain(20000);
+    drain(30000);
     finish_checks();
-    `SR_CHECK(late == 0, $sformatf("%0d of %0d responses not delivered while requests were held",
-                                   late, responses.size()));
+    `SR_CHECK(short_windows == 0, $sformatf("%0d windows ejected fewer than %0d response flits at a held node",
+                                            short_windows, ResponseFloor));
   endtask
+
+  // Response flits ejected at a held node in the window just ended. It counts
+  // only when the node had more response flits waiting at the start than the
+  // guarantee moves in the window.
+  function automatic void response_window(int unsigned node, int unsigned responses[$], longint start,
+                                          inout longint worst, inout int unsigned windows,
+                                          inout int unsigned short_windows);
+    longint waiting;
+    longint ejected;
+    waiting = 0;
+    foreach (responses[i]) begin
+      int unsigned id;
+      id = responses[i];
+      if (env.packets[id].dst != node || env.packets[id].injected < 0 || env.packets[id].injected >= start) continue;
+      if (env.packets[id].delivered >= 0 && env.packets[id].delivered < start) continue;
+      waiting += env.packets[id].flits;
+    end
+    ejected = response_flits[node] - window_base[node];
+    window_base[node] = response_flits[node];
+    if (waiting < ResponseFloor + MaxFlits) return;
+    windows++;
+    if (worst < 0 || ejected < worst) worst = ejected;
+    if (ejected < ResponseFloor) begin
+      short_windows++;
+      $display("held node %s: %0d response flits ejected in cycles %0d to %0d with %0d waiting", env.node_str(node),
+               ejected, start, cycle, waiting);
+    end
+  endfunction
 
   // Many sources to one destination in one class
   task automatic test_o2_many_to_one();
@@ -1698,6 +2043,204 @@ module tb_mesh;
     `SR_CHECK(peak >= 0.45, $sformatf("peak accepted throughput %0.4f of the bisection bound, target 0.45", peak));
   endtask
 
+  // SINGLE ROUTER RESET TESTS
+
+  // One interior router is reset alone in mid-traffic, first for longer than
+  // its neighbors take to label the link drop and then briefly
+  task automatic test_router_reset_alone(string name);
+    int unsigned router;
+    int unsigned nodes[$];
+    int unsigned none[$];
+    router = interior_node();
+    fault_start();
+    set_traffic(0.3, 1, MaxFlits, 20);
+    wait_cycles(1500);
+    reset_episode($sformatf("%s_long", name), router, 400, ApbFirstRead);
+    wait_cycles(1000);
+    reset_episode($sformatf("%s_short", name), router, 40, ApbHeldWrite);
+    traffic_resumes(router);
+    fault_finish(name, none);
+    for (int n = 0; n < node_count; n++) nodes.push_back(n);
+    check_counters_since_reset(nodes);
+    reset_loss_check(name);
+  endtask
+
+  task automatic reset_episode(string name, int unsigned n, longint length, reset_apb_e apb);
+    int unsigned generation_before;
+    int unsigned nodes[$];
+    logic [31:0] values[$];
+    longint      took;
+    nodes.push_back(n);
+
+    // Agent idle, then the reset
+    poll_paused[n] = 1;
+    while (apb_ops[n].size() != 0 || apb_phase[n] != 0) wait_cycles(1);
+    `SR_CHECK(env.in_network > 0, "no traffic in flight when the router reset is asserted");
+    generation_before = env.generation;
+    reset_apb[n] = apb;
+    reset_at[n] = cycle + 2;
+    release_at[n] = reset_at[n] + length;
+
+    // An unordered head waits on each class when the reset ends, because the
+    // router holds ordered heads while epoch_change_o is high
+    while (cycle < release_at[n] - 4) wait_cycles(1);
+    for (int c = 0; c < 2; c++)
+      if (env.inject_id[n * 2 + c] < 0) begin
+        int unsigned id;
+        id = env.add_packet(n, env.random_dst(n), c, $urandom_range(MaxFlits, 1), 0);
+        void'(env.source_queue[n * 2 + c].pop_back());
+        env.source_queue[n * 2 + c].push_front(id);
+      end
+    while (cycle <= release_at[n] + 1) wait_cycles(1);
+
+    // Identity and a RW register right after the first-cycle access
+    if (apb == ApbFirstRead) begin
+      read_registers(nodes, RegIrqEnable, values);
+      `SR_CHECK(values[0] == '0, $sformatf("router %s: IRQ_ENABLE %h after reset, reset value 0", env.node_str(n),
+                                           values[0]));
+      irq_enabled[n] = IrqEnableValue[3:0];
+      apb_push(n, OpWrite, RegIrqEnable, IrqEnableValue);
+      read_registers(nodes, RegIrqEnable, values);
+      `SR_CHECK(values[0] == IrqEnableValue,
+                $sformatf("router %s: IRQ_ENABLE %h after writing %h", env.node_str(n), values[0], IrqEnableValue));
+    end else begin
+      read_registers(nodes, RegIrqEnable, values);
+      `SR_CHECK(values[0] == IrqEnableValue,
+                $sformatf("router %s: IRQ_ENABLE %h after a write held through reset, expected %h", env.node_str(n),
+                          values[0], IrqEnableValue));
+      read_registers(nodes, RegId, values);
+      `SR_CHECK(values[0] == IdValue, $sformatf("router %s: ID %h, expected %h", env.node_str(n), values[0], IdValue));
+    end
+
+    // Every router runs the newest epoch again, the reset router included
+    measure_epoch(name, release_at[n], took);
+    `SR_CHECK(took <= 3000, $sformatf("%s: new epoch everywhere %0d cycles after the reset ended, target 3000", name,
+                                      took));
+    `SR_CHECK(rejoin_run[n] >= 0, $sformatf("router %s ran no epoch after reset", env.node_str(n)));
+    `SR_CHECK(env.generation >= generation_before + 2,
+              $sformatf("%s: %0d epochs started, expected one for the link drop and one for the rise", name,
+                        env.generation - generation_before));
+    `SR_CHECK(change_low[n] < 0 || change_low[n] > rejoin_run[n],
+              $sformatf("router %s: epoch_change_o low in cycle %0d, before its first run in cycle %0d",
+                        env.node_str(n), change_low[n], rejoin_run[n]));
+
+    // The heads offered in the first cycle after reset are taken after the
+    // router has run its epoch, and delivered once
+    for (int c = 0; c < 2; c++) begin
+      longint start;
+      start = cycle;
+      while (first_take[n][c] < 0) begin
+        if (cycle - start > 10000)
+          sr_tb_log::fail($sformatf("router %s: head offered on class %0d after reset not taken", env.node_str(n), c));
+        wait_cycles(1);
+      end
+      $display("router %s class %0d: packet %0d offered from cycle %0d, taken in cycle %0d, first run in cycle %0d",
+               env.node_str(n), c, first_offer[n][c], release_at[n], first_take[n][c], rejoin_run[n]);
+      `SR_CHECK(first_take_id[n][c] == first_offer[n][c],
+                $sformatf("router %s class %0d: took packet %0d, offered %0d", env.node_str(n), c,
+                          first_take_id[n][c], first_offer[n][c]));
+      `SR_CHECK(first_take[n][c] > rejoin_run[n],
+                $sformatf("router %s class %0d: head taken in cycle %0d, before the first run in cycle %0d",
+                          env.node_str(n), c, first_take[n][c], rejoin_run[n]));
+      wait_delivered(first_offer[n][c], 8000);
+    end
+    reset_apb[n] = ApbIdle;
+  endtask
+
+  // Flits cross every port of the router in both directions again, and its
+  // own NI sends and receives
+  task automatic traffic_resumes(int unsigned n);
+    longint      sent[NumNetPorts];
+    longint      received[NumNetPorts];
+    longint      from;
+    int unsigned injected;
+    int unsigned delivered;
+    from = cycle;
+    for (int p = 0; p < int'(NumNetPorts); p++) begin
+      sent[p] = env.sent_count[n * MaxNetPorts + p];
+      received[p] = env.received_count[n * MaxNetPorts + p];
+    end
+    wait_cycles(1500);
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      `SR_CHECK(env.sent_count[n * MaxNetPorts + p] > sent[p] && env.received_count[n * MaxNetPorts + p] > received[p],
+                $sformatf("router %s port %0d: %0d flits sent and %0d received in 1500 cycles after the reset",
+                          env.node_str(n), p + 1, env.sent_count[n * MaxNetPorts + p] - sent[p],
+                          env.received_count[n * MaxNetPorts + p] - received[p]));
+    injected = 0;
+    delivered = 0;
+    for (int unsigned id = 0; id < env.num_packets; id++)
+      if (env.packets[id].state == PacketDelivered && env.packets[id].injected >= from) begin
+        if (env.packets[id].src == n) injected++;
+        if (env.packets[id].dst == n) delivered++;
+      end
+    $display("router %s after reset: %0d packets from its NI and %0d to it delivered in 1500 cycles", env.node_str(n),
+             injected, delivered);
+    `SR_CHECK(injected > 0 && delivered > 0,
+              $sformatf("router %s: %0d packets from it and %0d to it delivered after reset", env.node_str(n), injected,
+                        delivered));
+  endtask
+
+  // Flit and error counters of every listed router against the monitors,
+  // counted from the router's last reset
+  task automatic check_counters_since_reset(int unsigned nodes[$]);
+    logic [31:0] values[$];
+    int unsigned wrong;
+    wrong = 0;
+    for (int p = 1; p <= int'(NumNetPorts); p++) begin
+      read_registers(nodes, RegFlitOut + 12'(8 * p), values);
+      foreach (nodes[i]) begin
+        longint expected;
+        expected = env.sent_count[nodes[i] * MaxNetPorts + p - 1] - base_sent[nodes[i]][p-1];
+        `SR_CHECK(values[i] == 32'(expected), $sformatf("router %s FLIT_OUT[%0d] %0d, flits sent %0d",
+                                                        env.node_str(nodes[i]), p, values[i], expected));
+      end
+      read_registers(nodes, RegFlitIn + 12'(8 * p), values);
+      foreach (nodes[i]) begin
+        longint expected;
+        expected = env.received_count[nodes[i] * MaxNetPorts + p - 1] - base_received[nodes[i]][p-1];
+        `SR_CHECK(values[i] == 32'(expected), $sformatf("router %s FLIT_IN[%0d] %0d, flits received %0d",
+                                                        env.node_str(nodes[i]), p, values[i], expected));
+      end
+    end
+    for (int p = 0; p <= int'(NumNetPorts); p++) begin
+      read_registers(nodes, RegErrors + 12'(4 * p), values);
+      foreach (nodes[i]) begin
+        int unsigned expected;
+        expected = env.packet_records[nodes[i]][p] - base_records[nodes[i]][p];
+        `SR_CHECK(values[i] == expected, $sformatf("router %s ERRORS[%0d] %0d, packet records read %0d",
+                                                   env.node_str(nodes[i]), p, values[i], expected));
+      end
+    end
+    $display("counters of %0d routers checked", nodes.size());
+  endtask
+
+  // No packet that was lost in a reset shows up later
+  task automatic reset_loss_check(string name);
+    int unsigned seen;
+    seen = 0;
+    foreach (reset_lost[i])
+      if (env.packets[reset_lost[i]].state == PacketDelivered || env.packets[reset_lost[i]].state == PacketPoisoned) begin
+        $display("packet %0d was in the router or on its wire at reset and arrived as %s", reset_lost[i],
+                 env.packets[reset_lost[i]].state.name());
+        seen++;
+      end
+    sr_tb_log::measure({name, "_lost_in_reset"}, real'(reset_lost.size()), "packets", "none");
+    `SR_CHECK(seen == 0, $sformatf("%0d packets lost in the reset arrived later", seen));
+  endtask
+
+  // Flit and error counters of every router after a traffic run
+  task automatic test_counters(string name);
+    int unsigned nodes[$];
+    int unsigned none[$];
+    fault_start();
+    set_traffic(0.3, 1, MaxFlits, 20);
+    env.eject_ready_pct = 80;
+    wait_cycles(3000);
+    fault_finish(name, none);
+    for (int n = 0; n < node_count; n++) nodes.push_back(n);
+    check_counters_since_reset(nodes);
+  endtask
+
   // MAIN
 
   initial begin
@@ -1718,6 +2261,18 @@ module tb_mesh;
         link_rise[n][p] = 0;
         cut_armed[n][p] = 0;
       end
+    for (int n = 0; n < node_count; n++) begin
+      reset_at[n] = -1;
+      release_at[n] = -1;
+      reset_apb[n] = ApbIdle;
+      rejoin_run[n] = -1;
+      change_low[n] = -1;
+      for (int c = 0; c < 2; c++) begin
+        first_offer[n][c] = -1;
+        first_take[n][c] = -1;
+        first_take_id[n][c] = -1;
+      end
+    end
     env = new(NumDims, Radix);
     $display("mesh %0dD radix %0d, %0d routers, test %s scenario %s seed %0d", NumDims, Radix,
              NumNodes, test_name, scenario, seed);
@@ -1748,6 +2303,8 @@ module tb_mesh;
       "trigger_labeling":   test_second_trigger(1'b0);
       "trigger_drain":      test_second_trigger(1'b1);
       "three_faulty_nodes": test_three_faulty_nodes();
+      "router_reset_alone": test_router_reset_alone(test_name);
+      "counters":           test_counters(test_name);
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
