@@ -316,9 +316,9 @@ In idle a router advertises its active epoch, its active labels and masks, the d
 - The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
 
-A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks.
+A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
-A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch, or zero when the link is down or no such word is kept. The router's own word for the route computation is its word of the route epoch, masked as above.
+A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch. When no such word is kept from a port in use, the last word received on that port since the link came up is given instead, and while the port is not in use the word is zero. A neighbor whose link has just come up can advertise only a newer epoch, and routing with its masks of that epoch is safe because the routes of every epoch are drawn from one superset. The router's own word for the route computation is its word of the route epoch, masked as above.
 
 Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A change in a kept neighbor label or removal flag, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
@@ -426,11 +426,14 @@ In the first cycle in which ``link_up_i`` of an output port is low, every output
 The input VC sees ``port_up`` of its output port through a register, so it acts one cycle late, except where it confirms a flit on the pins:
 
 - A head read in cycle ``t`` is sent when its port is up in ``t + 1``. Otherwise its slot is kept and the VC's front returns to it in ``t + 1``. A flit of the same VC read in ``t + 1`` is read again later, and a head queued behind the packet is not decoded in ``t + 1``.
+- A tail read in cycle ``t`` after its head was sent is not sent when its port is down in ``t + 1``. The packet is cut although its VC has already moved on, and the input port pushes the cut record.
 - A VC that holds an output VC and has not read its head returns to waiting in the cycle after it sees the port down.
 - A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
 - A waiting head does not request a candidate whose port is down, and prefers the other candidate.
 
 The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency + LinkSkew`` cycles before the link fell (22 cycles), because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
+
+The output port keeps one history slot for each of those 22 cycles, holding the packet whose tail was sent in that cycle. At the link drop the filled slots become the unconfirmed records. Until the last of them has been taken by the controller, the port allocates no output VC and sends no flit, even when the link is up again, because a new tail would overwrite a record that still waits. The controller serves its record sources in turn (13 in the 3D build, 17 in the 4D build), so the hold ends within about 22 times that number of cycles after the drop.
 
 Link down at the receiver
 -------------------------

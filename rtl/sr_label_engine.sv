@@ -530,6 +530,10 @@ module sr_label_engine
 
   // NEIGHBOR WORDS OF THE ROUTE EPOCH
 
+  // A port in use always gives a real word. After a link rise the neighbor may advertise only
+  // a newer epoch, and an empty word would make every lookahead route on that port a sink.
+  logic [NumNetPorts-1:0] route_hit;
+
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_route_word
     logic [1:0] hit;
 
@@ -537,11 +541,14 @@ module sr_label_engine
       assign hit[b] = bank_valid_q[b][n] && (bank_word_q[b][n].epoch == epoch_i.route);
     end
 
+    assign route_hit[n] = |hit;
+
     always_comb begin
       neighbor_word_o[n] = '0;
       if (link_up_i[n]) begin
         if (hit[0]) neighbor_word_o[n] = bank_word_q[0][n];
         else if (hit[1]) neighbor_word_o[n] = bank_word_q[1][n];
+        else if (known_q[n]) neighbor_word_o[n] = rx_word_q[n];
       end
     end
   end
@@ -640,6 +647,12 @@ module sr_label_engine
     DeadPortMasked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !link_up_i[n] |-> (neighbor_word_o[n] == '0) && !port_up_o[n+1]);
+
+    // A port in use gives a word of the route epoch, or else the last word it received
+    PortInUseHasWord :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        port_up_o[n+1] |-> route_hit[n] ? (neighbor_word_o[n].epoch == epoch_i.route) :
+                                          (neighbor_word_o[n] == rx_word_q[n]));
 
     OneBankPerEpoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -45,6 +45,7 @@ module sr_output_port
   // OUTPUT REGISTER
 
   logic     link_up_q;
+  logic     reporting_q;  // unconfirmed records of the last drop still wait, so nothing is sent
   logic     launch;
   logic     flit_valid_q;
   sr_flit_t flit_q;
@@ -192,7 +193,7 @@ module sr_output_port
         default: share_open[v] = share_below[v][3];
       endcase
     end
-    ovc_credit_o = {NumVcs{link_up_q}} & ready_d &
+    ovc_credit_o = {NumVcs{link_up_q && !reporting_q}} & ready_d &
         (reserved_free | ({NumVcs{pool_ready_d}} & share_open));
   end
 
@@ -220,15 +221,14 @@ module sr_output_port
     else busy_q <= (busy_q | claim) & ~release_vc;
   end
 
-  assign ovc_free_o = {NumVcs{link_up_q}} & ~busy_q & ~alloc_i;
+  assign ovc_free_o = {NumVcs{link_up_q && !reporting_q}} & ~busy_q & ~alloc_i;
 
   // PACKET HISTORY
 
   localparam int unsigned HistoryDepth = Cfg.LinkLatency + Cfg.LinkSkew;
-  localparam int unsigned NumEntries = 2 * HistoryDepth;
-  localparam int unsigned ElapsedWidth = $clog2(HistoryDepth);
+  localparam int unsigned SlotWidth = (HistoryDepth > 1) ? $clog2(HistoryDepth) : 1;
 
-  typedef logic [ElapsedWidth-1:0] elapsed_t;
+  typedef logic [SlotWidth-1:0] slot_t;
 
   typedef struct packed {
     logic [VcWidth-1:0]  vc;
@@ -237,7 +237,7 @@ module sr_output_port
     sr_coords_t          dst;
   } packet_t;
 
-  localparam elapsed_t ElapsedLast = elapsed_t'(HistoryDepth - 1);
+  localparam slot_t SlotLast = slot_t'(HistoryDepth - 1);
 
   // Header fields of the packet on each output VC, taken as its head enters the register
   sr_header_t              xbar_header;
@@ -258,81 +258,65 @@ module sr_output_port
     end
   end
 
-  // A sent tail takes the lowest free entry and leaves it after HistoryDepth cycles, unless
-  // the link falls first and turns it into a report. Twice HistoryDepth entries let the
-  // reports of one drop wait while the history before the next drop fills.
-  logic                      tail_sent;
-  logic                      link_drop;
-  logic     [NumEntries-1:0] entry_valid_q;
-  logic     [NumEntries-1:0] entry_report_q;
-  elapsed_t [NumEntries-1:0] entry_elapsed_q;  // cycles since the tail was sent
-  packet_t  [NumEntries-1:0] entry_q;
-  logic     [NumEntries-1:0] entry_history;
-  logic     [NumEntries-1:0] entry_push;
-  logic     [NumEntries-1:0] entry_expire;
-  logic                      entry_full;  // only checked by the assertions
+  // One slot per cycle of the window. While the link is up the slot under slot_q is rewritten
+  // every cycle, with the tail sent in that cycle or with nothing, so an entry leaves by being
+  // overwritten HistoryDepth cycles later. At a link drop the filled slots become reports.
+  // The port then sends nothing until the last report is taken, because a new tail would
+  // overwrite a report.
+  logic                       tail_sent;
+  logic                       link_drop;
+  logic                       history_write;
+  slot_t                      slot_q;  // slot written in this cycle
+  logic    [HistoryDepth-1:0] slot_full_q;
+  packet_t [HistoryDepth-1:0] slot_packet_q;
 
-  assign tail_sent = flit_o.valid && flit_o.tail && link_up_i;
-  assign link_drop = link_up_q && !link_up_i;
-  assign entry_history = entry_valid_q & ~entry_report_q;
-  assign entry_full = tail_sent && (&entry_valid_q);
-
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      entry_push[i] = tail_sent && !entry_valid_q[i] && !seen;
-      seen |= !entry_valid_q[i];
-      entry_expire[i] = entry_history[i] && (entry_elapsed_q[i] == ElapsedLast) && link_up_i;
-    end
-  end
+  assign tail_sent     = flit_o.valid && flit_o.tail && link_up_i;
+  assign link_drop     = link_up_q && !link_up_i;
+  assign history_write = link_up_i && !reporting_q;
 
   // UNCONFIRMED RECORDS
 
-  logic    [NumEntries-1:0] report_pick;
-  logic                     offer_load;
-  logic                     offer_valid_q;
-  packet_t                  offer_q;
+  logic    [HistoryDepth-1:0] report_pick;
+  logic    [HistoryDepth-1:0] report_left;
+  logic                       offer_load;
+  logic                       offer_valid_q;
+  packet_t                    offer_q;
 
   assign offer_load = !offer_valid_q || record_ready_i;
 
   always_comb begin
     logic seen;
     seen = 1'b0;
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      report_pick[i] = offer_load && entry_valid_q[i] && entry_report_q[i] && !seen;
-      seen |= entry_valid_q[i] && entry_report_q[i];
+    for (int unsigned i = 0; i < HistoryDepth; i++) begin
+      report_pick[i] = reporting_q && offer_load && slot_full_q[i] && !seen;
+      seen |= slot_full_q[i];
     end
   end
 
+  assign report_left = slot_full_q & ~report_pick;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_valid_q   <= '0;
-      entry_report_q  <= '0;
-      entry_elapsed_q <= '0;
-      offer_valid_q   <= 1'b0;
+      slot_q        <= '0;
+      slot_full_q   <= '0;
+      reporting_q   <= 1'b0;
+      offer_valid_q <= 1'b0;
     end else begin
-      for (int unsigned i = 0; i < NumEntries; i++) begin
-        if (entry_push[i]) begin
-          entry_valid_q[i]   <= 1'b1;
-          entry_report_q[i]  <= 1'b0;
-          entry_elapsed_q[i] <= '0;
-        end else if (report_pick[i] || entry_expire[i]) begin
-          entry_valid_q[i]  <= 1'b0;
-          entry_report_q[i] <= 1'b0;
-        end else if (entry_history[i]) begin
-          if (link_drop) entry_report_q[i] <= 1'b1;
-          else entry_elapsed_q[i] <= entry_elapsed_q[i] + 1'b1;
-        end
+      if (history_write) begin
+        slot_q              <= (slot_q == SlotLast) ? '0 : slot_q + 1'b1;
+        slot_full_q[slot_q] <= tail_sent;
+      end else begin
+        slot_full_q <= report_left;
       end
-      if (offer_load) offer_valid_q <= |(entry_valid_q & entry_report_q);
+      reporting_q <= (link_drop || reporting_q) && (|report_left);
+      if (offer_load) offer_valid_q <= reporting_q && (|slot_full_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      if (entry_push[i]) entry_q[i] <= packet_q[flit_q.vc];
-      if (report_pick[i]) offer_q <= entry_q[i];
+    if (history_write && tail_sent) slot_packet_q[slot_q] <= packet_q[flit_q.vc];
+    for (int unsigned i = 0; i < HistoryDepth; i++) begin
+      if (report_pick[i]) offer_q <= slot_packet_q[i];
     end
   end
 
@@ -350,7 +334,7 @@ module sr_output_port
 
   // Only the assertions look at these select and flit fields
   logic unused_fields;
-  assign unused_fields = ^{sel_i.in_port, xbar_flit_i.valid, xbar_flit_i.vc, entry_full,
+  assign unused_fields = ^{sel_i.in_port, xbar_flit_i.valid, xbar_flit_i.vc,
                            xbar_header.age, xbar_header.route, xbar_header.epoch,
                            xbar_header.ordered, xbar_header.msg_class};
 
@@ -397,35 +381,54 @@ module sr_output_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !link_up_q |-> ovc_free_o == '0 && ovc_credit_o == '0);
 
-  logic    [NumEntries-1:0] written_push_q;
-  logic                     written_tail_q;
-  packet_t                  written_packet_q;
+  logic                             written_q;
+  slot_t                            written_slot_q;
+  logic                             written_tail_q;
+  packet_t                          written_packet_q;
+  logic    [            31:0]       cycle_q;
+  logic    [HistoryDepth-1:0][31:0] slot_cycle_q;
 
-  always_ff @(posedge clk_i) begin
-    written_push_q   <= entry_push;
-    written_tail_q   <= tail_sent;
-    written_packet_q <= packet_q[flit_q.vc];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q        <= 1'b0;
+      written_slot_q   <= '0;
+      written_tail_q   <= 1'b0;
+      written_packet_q <= '0;
+      cycle_q          <= '0;
+      slot_cycle_q     <= '0;
+    end else begin
+      written_q        <= history_write;
+      written_slot_q   <= slot_q;
+      written_tail_q   <= tail_sent;
+      written_packet_q <= packet_q[flit_q.vc];
+      cycle_q          <= cycle_q + 1'b1;
+      if (history_write) slot_cycle_q[slot_q] <= cycle_q;
+    end
   end
 
-  // The newest entry holds exactly the tail that was on the pins with the link up
+  // The slot written last holds exactly the tail that was on the pins with the link up
   HistoryOnlySentTails :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_up_q |-> ((|written_push_q) == written_tail_q) &&
-      ((entry_history & written_push_q) == written_push_q) &&
-      (!written_tail_q || entry_q[$clog2(
-      written_push_q
-  )] == written_packet_q));
+      written_q |-> (slot_full_q[written_slot_q] == written_tail_q) &&
+      (!written_tail_q || (slot_packet_q[written_slot_q] == written_packet_q)));
 
-  HistoryWithinWindow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      entry_history
-  ) <= HistoryDepth);
+  // Every tail in the history was sent within the last HistoryDepth cycles
+  for (genvar i = 0; i < HistoryDepth; i++) begin : g_slot_check
+    HistoryWithinWindow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_full_q[i] && !reporting_q |-> cycle_q - slot_cycle_q[i] <= 32'(HistoryDepth));
+  end
 
   HistoryClearedWhileDown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up_q |-> entry_history == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_up_q && !reporting_q |-> slot_full_q == '0);
 
-  EntriesNeverFull :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !entry_full);
+  // A tail sent while reports wait would overwrite one of them
+  NoFlitWhileReporting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reporting_q |-> !flit_o.valid);
+
+  ReportingOnlyAfterDrop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(reporting_q) |-> $past(link_drop));
 
   RecordHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -435,7 +438,7 @@ module sr_output_port
 
   RecordAfterDrop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_drop && (|entry_history) |=> record_o.valid || (|entry_report_q));
+      link_drop && (|slot_full_q) |=> reporting_q);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     CountInRange :
