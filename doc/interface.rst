@@ -325,9 +325,9 @@ Labeling works in rounds. A round ends when a word of the target epoch has been 
 Pipeline and latency
 ====================
 
-A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles. A packet queued behind another in the same VC leaves at the earliest two cycles after that packet's tail, so a VC streaming back-to-back packets loses one cycle per packet.
+A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles. A packet queued behind another in the same VC leaves at the earliest two cycles after that packet's tail, so a VC streaming back-to-back packets loses one cycle per packet. Behind a single-flit packet it leaves at the earliest three cycles after that flit, because the VC keeps the flit until the pins confirm that it was sent (see Link down at the sender).
 
-An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A queued head is at the front of its VC, either behind a tail (ready at the earliest in the cycle that tail is read) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
+An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A VC whose single-flit packet was read in the cycle before counts as empty here once the flit is confirmed sent. A queued head is at the front of its VC, either behind a tail (ready at the earliest in the cycle that tail is read, or in the cycle after when the tail is a single-flit packet) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
 
 A head whose route has ``sink`` set is decoded like any other head and is never allocated. From the cycle after its decode its VC drops one flit per cycle up to the tail, each flit at the earliest in the cycle after it was written to the buffer. A drop takes the cycle only when no flit read in the previous cycle is being freed, and among sinking VCs the lowest goes first. The credit of a dropped flit is driven in the next cycle, as for a flit sent onward. A head queued behind a dropped tail is ready in the cycle after that drop.
 
@@ -389,7 +389,7 @@ Every route a router computes carries ``route`` of its epoch state in the header
 
 We add these rules for the input ports:
 
-- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head rewound after its port went down (see Link down at the sender) is no longer allocated, and its bit is set again when its epoch is older than ``target``.
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
 - A re-route recomputes the route for this router with the arrival port of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. At the local input the head is re-routed as fresh.
 - The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
@@ -426,6 +426,8 @@ In the first cycle in which ``link_up_i`` of an output port is low, every output
 The input VC sees ``port_up`` of its output port through a register, so it acts one cycle late, except where it confirms a flit on the pins:
 
 - A head read in cycle ``t`` is sent when its port is up in ``t + 1``. Otherwise its slot is kept and the VC's front returns to it in ``t + 1``. A flit of the same VC read in ``t + 1`` is read again later, and a head queued behind the packet is not decoded in ``t + 1``.
+- A single-flit packet is treated the same way. Its VC holds it until ``t + 1``, so when it was not sent it waits for allocation again with its flit at the front, and nothing is recorded.
+- A tail of a longer packet read in cycle ``t`` and not sent in ``t + 1`` ends a packet whose head was sent, so the packet is cut. The VC has already left the packet, so the input port pushes the cut record on its behalf, with the output port and output VC as for any cut.
 - A VC that holds an output VC and has not read its head returns to waiting in the cycle after it sees the port down.
 - A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
 - A waiting head does not request a candidate whose port is down, and prefers the other candidate.
@@ -467,7 +469,7 @@ kind              pushed by                 ``port`` and ``vc``         ``src``,
 
 ``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
 
-Each input VC keeps at most one packet record (routing failure or cut) and one truncation record. The port offers them one at a time, truncations first and then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
+Each input VC keeps at most one packet record (routing failure or cut) and one truncation record, and the input port queues up to four cut records of tails caught unsent. The port offers them one at a time, the queued cut records first, then truncations, then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
 
 Protocol model
 --------------

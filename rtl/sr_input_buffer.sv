@@ -49,6 +49,7 @@ module sr_input_buffer
   localparam int unsigned SlotWidth = $clog2(Depth);
   localparam int unsigned MaxHeld = Depth - (NumVcs - 1) * Cfg.ReservedPerVc;
   localparam int unsigned WordIndexWidth = $clog2(NumNetPorts);
+  localparam int unsigned LostDepth = 4;
 
   typedef logic [SlotWidth-1:0] slot_t;
 
@@ -166,9 +167,12 @@ module sr_input_buffer
   // HEAD DECODE
 
   logic       [     NumVcs-1:0] vc_idle;
+  logic       [     NumVcs-1:0] vc_closing;  // one-flit packet read, send confirmed now
+  logic       [     NumVcs-1:0] vc_free;  // idle, or closing a one-flit packet
   logic       [     NumVcs-1:0] vc_sink;
   logic       [     NumVcs-1:0] decode_ok;
   logic       [     NumVcs-1:0] rewind;
+  logic       [     NumVcs-1:0] retreat;
   logic       [     NumVcs-1:0] stray;  // read void after a rewind
   logic       [     NumVcs-1:0] front_ready;
   logic       [     NumVcs-1:0] tail_read;
@@ -192,21 +196,25 @@ module sr_input_buffer
   // A head queued behind a tail is decoded in the cycle that tail is read, from the
   // header array at the tail's next pointer, or from the input register when it has
   // not been written yet. The tail still reads the old packet's VC state in this
-  // cycle, and the decode overwrites it only at the clock edge.
+  // cycle, and the decode overwrites it only at the clock edge. Behind a one-flit
+  // packet the head waits for the cycle that confirms the send, because an unsent
+  // flit rewinds and keeps the VC.
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      tail_read[v] = read[v] && !stray[v] && front_ctrl[v].tail && (unread_q[v] != '0);
+      vc_free[v] = vc_idle[v] || vc_closing[v];
+      tail_read[v] = read[v] && !stray[v] && front_ctrl[v].tail && !front_ctrl[v].head &&
+          (unread_q[v] != '0);
       behind_tail[v] = tail_read[v] && (unread_q[v] > CountWidth'(1));
       behind_in_stage[v] = tail_read[v] && (unread_q[v] == CountWidth'(1)) && incoming[v] &&
           stage_q.head;
-      front_ready[v] = vc_idle[v] && (unread_q[v] != '0) && front_ctrl[v].head;
+      front_ready[v] = vc_free[v] && (unread_q[v] != '0) && front_ctrl[v].head;
       if (behind_tail[v] || behind_in_stage[v]) front_ready[v] = 1'b1;
       front_ready[v] = front_ready[v] && decode_ok[v];
-      queued_slot[v] = vc_idle[v] ? front_q[v] : front_next[v];
+      queued_slot[v] = vc_free[v] ? front_q[v] : front_next[v];
     end
   end
 
-  assign bypass_ready = stage_q.valid && stage_q.head && vc_idle[stage_q.vc] &&
+  assign bypass_ready = stage_q.valid && stage_q.head && vc_free[stage_q.vc] &&
       (unread_q[stage_q.vc] == '0) && decode_ok[stage_q.vc];
 
   always_comb begin
@@ -393,19 +401,16 @@ module sr_input_buffer
 
   // CONFIRMATION
 
-  logic                      confirm_q;
-  logic       [ VcWidth-1:0] confirm_vc_q;
-  slot_t                     confirm_slot_q;
-  sr_port_t                  confirm_port_q;
-  logic                      confirm_head_q;
-  logic                      confirm_tail_q;
-  logic                      confirm_void_q;  // poisoned tail or rewound flit, no slot to free
-  logic       [ VcWidth-1:0] confirm_out_vc_q;
-  sr_coords_t                confirm_src_q;
-  sr_coords_t                confirm_dst_q;
-  logic       [TagWidth-1:0] confirm_tag_q;
-  logic       [  NumVcs-1:0] head_confirm;
-  logic                      confirm_free;
+  logic                     confirm_q;
+  logic       [VcWidth-1:0] confirm_vc_q;
+  slot_t                    confirm_slot_q;
+  sr_port_t                 confirm_port_q;
+  logic                     confirm_head_q;
+  logic                     confirm_tail_q;
+  logic                     confirm_void_q;  // poisoned tail or rewound flit, no slot to free
+  sr_record_t               confirm_record_q;  // cut record of the flit's packet
+  logic       [ NumVcs-1:0] head_confirm;
+  logic                     confirm_free;
 
   // A flit read last cycle is on the output pins now. Its slot is freed only when its
   // port is up, or when it is not a head, because an unsent head is read again.
@@ -486,6 +491,8 @@ module sr_input_buffer
         .head_confirm_i    (head_confirm[v]),
         .head_sent_i       (confirm_up),
         .rewind_o          (rewind[v]),
+        .retreat_o         (retreat[v]),
+        .closing_o         (vc_closing[v]),
         .reroute_req_o     (reroute_req[v]),
         .info_o            (vc_info[v]),
         .packet_record_o   (packet_record[v]),
@@ -568,22 +575,24 @@ module sr_input_buffer
       confirm_head_q   <= 1'b0;
       confirm_tail_q   <= 1'b0;
       confirm_void_q   <= 1'b0;
-      confirm_out_vc_q <= '0;
-      confirm_src_q    <= '0;
-      confirm_dst_q    <= '0;
-      confirm_tag_q    <= '0;
+      confirm_record_q <= '0;
     end else begin
-      confirm_q        <= st_grant_i.valid;
-      confirm_vc_q     <= read_vc;
-      confirm_slot_q   <= read_slot;
-      confirm_port_q   <= st_grant_i.port;
-      confirm_head_q   <= read_ctrl.head && !read_void;
-      confirm_tail_q   <= read_ctrl.tail;
-      confirm_void_q   <= read_void || rewind[read_vc];
-      confirm_out_vc_q <= out_vc[read_vc];
-      confirm_src_q    <= vc_info[read_vc].src;
-      confirm_dst_q    <= vc_info[read_vc].dst;
-      confirm_tag_q    <= vc_info[read_vc].tag;
+      confirm_q <= st_grant_i.valid;
+      confirm_vc_q <= read_vc;
+      confirm_slot_q <= read_slot;
+      confirm_port_q <= st_grant_i.port;
+      confirm_head_q <= read_ctrl.head && !read_void;
+      confirm_tail_q <= read_ctrl.tail;
+      confirm_void_q <= read_void || rewind[read_vc];
+      confirm_record_q <= '{
+          kind: RecordCut,
+          port: st_grant_i.port,
+          vc: out_vc[read_vc],
+          epoch: '0,
+          tag: vc_info[read_vc].tag,
+          src: vc_info[read_vc].src,
+          dst: vc_info[read_vc].dst
+      };
     end
   end
 
@@ -680,35 +689,36 @@ module sr_input_buffer
 
   // RECORDS
 
-  // A one-flit packet caught unsent has left its VC, which may already hold the next
-  // packet, so it cannot be rewound. It is reported as cut instead.
-  logic       lost;
-  logic       lost_valid_q;
-  sr_record_t lost_q;
-  logic       lost_take;
+  // A tail caught unsent ends a packet whose head was sent, so the packet is cut. Its
+  // VC has already moved on to the next packet, so the record is queued here. One link
+  // fall catches at most three tails of this port, those read before the VCs see it.
+  logic                                 tail_lost;
+  logic                                 lost_full;
+  logic                                 lost_valid;
+  sr_record_t                           lost_record;
+  logic                                 lost_take;
+  logic       [$clog2(LostDepth+1)-1:0] lost_count;
+  logic                                 unused_lost_count;
 
-  assign lost = confirm_q && !confirm_void_q && confirm_head_q && confirm_tail_q && !confirm_up;
+  assign tail_lost = confirm_q && !confirm_void_q && !confirm_head_q && confirm_tail_q &&
+      !confirm_up;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_valid_q <= 1'b0;
-      lost_q       <= '0;
-    end else begin
-      if (lost_take) lost_valid_q <= 1'b0;
-      if (lost) begin
-        lost_valid_q <= 1'b1;
-        lost_q <= '{
-            kind: RecordCut,
-            port: confirm_port_q,
-            vc: confirm_out_vc_q,
-            epoch: '0,
-            tag: confirm_tag_q,
-            src: confirm_src_q,
-            dst: confirm_dst_q
-        };
-      end
-    end
-  end
+  sr_fifo #(
+      .Depth (LostDepth),
+      .data_t(sr_record_t)
+  ) u_lost_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (tail_lost),
+      .data_i (confirm_record_q),
+      .full_o (lost_full),
+      .pop_i  (lost_take),
+      .valid_o(lost_valid),
+      .data_o (lost_record),
+      .count_o(lost_count)
+  );
+
+  assign unused_lost_count = ^lost_count;
 
   logic       record_valid_q;
   sr_record_t record_q;
@@ -716,7 +726,7 @@ module sr_input_buffer
   logic       record_found;
   sr_record_t record_next;
 
-  // Truncations first, then packet records, lowest VC first
+  // Lost tails first, then truncations, then packet records, lowest VC first
   always_comb begin
     record_found = 1'b0;
     record_next  = '0;
@@ -739,9 +749,9 @@ module sr_input_buffer
         trunc_take   = NumVcs'(1) << v;
       end
     end
-    if (lost_valid_q) begin
+    if (lost_valid) begin
       record_found = 1'b1;
-      record_next  = lost_q;
+      record_next  = lost_record;
       packet_take  = '0;
       trunc_take   = '0;
       lost_take    = 1'b1;
@@ -809,6 +819,7 @@ module sr_input_buffer
       for (int unsigned v = 0; v < NumVcs; v++) begin
         if (va_grant_i[v].valid) old_q[front_q[v]] <= 1'b0;
         if (rewind[v]) old_q[confirm_slot_q] <= newer(epoch_i.target, vc_info[v].epoch);
+        if (retreat[v]) old_q[front_q[v]] <= newer(epoch_i.target, vc_info[v].epoch);
       end
 
       if (reroute_apply) old_q[front_q[reroute_vc_q]] <= 1'b0;
@@ -867,12 +878,13 @@ module sr_input_buffer
       {packet_take, trunc_take, lost_take}
   ));
 
-  LostRecordSlotFree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lost |-> !lost_valid_q || lost_take);
+  LostTailRecordQueued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_lost |-> !lost_full);
 
-  UnsentHeadRewoundOrReported :
+  // One-flit packets included, no unsent head leaves its VC
+  UnsentHeadRewound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      confirm_q && !confirm_void_q && confirm_head_q && !confirm_up |-> lost || rewind[confirm_vc_q]);
+      confirm_q && !confirm_void_q && confirm_head_q && !confirm_up |-> rewind[confirm_vc_q]);
 
   RerouteOnlyWithOwnWord :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -928,6 +940,24 @@ module sr_input_buffer
     RewindToHead :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rewind[v] |-> confirm_q && confirm_vc_q == VcWidth'(v) && ctrl_q[confirm_slot_q].head);
+
+    // A one-flit packet keeps its slot until its send is confirmed
+    ClosingHoldsSlot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_closing[v] |-> head_confirm[v] && !read[v] && held_q[v] != '0 &&
+        ctrl_q[confirm_slot_q].tail);
+
+    DecodeAfterClosingOnlyWhenSent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        decode[v] && vc_closing[v] |-> confirm_up && !rewind[v]);
+
+    // A head that lost its output VC before it was read counts for the drain again
+    RetreatMarksOld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retreat[v] && newer(
+        epoch_i.target, vc_info[v].epoch
+    ) |=> old_q[$past(
+        front_q[v]
+    )]);
 
     for (genvar c = 0; c < 2; c++) begin : g_cand_check
       // A route never sends a packet back on the port it came from

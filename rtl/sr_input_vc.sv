@@ -59,9 +59,11 @@ module sr_input_vc
     output logic      [AgeWidth-1:0] age_o,
 
     // Head on the output pins, and whether its port was up
-    input  logic head_confirm_i,
-    input  logic head_sent_i,
+    input logic head_confirm_i,
+    input logic head_sent_i,
     output logic rewind_o,
+    output logic retreat_o,  // allocated head back to waiting, not read
+    output logic closing_o,  // one-flit packet read, its send not yet confirmed
 
     // Re-route at this router
     output logic       reroute_req_o,
@@ -103,6 +105,7 @@ module sr_input_vc
   logic       [AgeWidth-1:0]              age_q;
   logic                                   head_read_q;
   logic                                   head_sent_q;  // head seen on the pins with the port up
+  logic                                   closing_q;  // one-flit packet waits for its confirmation
   logic                                   first_q;  // first cycle after decode
   logic                                   stale_q;  // epoch older than active at decode
   sr_header_t                             info_q;  // header of the packet, route fields as now
@@ -198,7 +201,7 @@ module sr_input_vc
 
   // Another flit of the worm exists beyond the one read this cycle
   always_comb begin
-    if (virtual_read) begin
+    if (virtual_read || closing_q) begin
       more = 1'b0;
     end else if (read) begin
       more = !front_tail_i && ((unread_i > CountWidth'(1)) ||
@@ -250,6 +253,8 @@ module sr_input_vc
   // which the buffer mirrors by restoring the front slot.
   assign rewind_o = head_confirm_i && !head_sent_i && (state_q == VcActive) && head_read_q &&
       !head_sent_q;
+  assign retreat_o = retreat;
+  assign closing_o = closing_q;
 
   // Port seen down after the head left: the rest of the worm is dropped
   assign cut = (state_q == VcActive) && head_sent_q && !up[out_port];
@@ -398,6 +403,7 @@ module sr_input_vc
       age_q        <= '0;
       head_read_q  <= 1'b0;
       head_sent_q  <= 1'b0;
+      closing_q    <= 1'b0;
       first_q      <= 1'b0;
       stale_q      <= 1'b0;
       info_q       <= '0;
@@ -410,6 +416,7 @@ module sr_input_vc
       cand_vc_q    <= cand_vc;
       head_read_q  <= 1'b0;
       head_sent_q  <= 1'b0;
+      closing_q    <= 1'b0;
       first_q      <= 1'b1;
       if (redecode_i) begin
         stale_q      <= 1'b0;
@@ -430,9 +437,17 @@ module sr_input_vc
 
       if (waiting && equal_q) pref_q <= pref_next;
 
+      // A one-flit packet keeps its VC until the pins confirm its send, so an unsent
+      // flit can rewind like the head of a longer worm
       if (read) begin
         head_read_q <= 1'b1;
-        if (front_tail_i || virtual_read) state_q <= VcIdle;
+        if (virtual_read || (front_tail_i && head_read_q)) state_q <= VcIdle;
+        else if (front_tail_i) closing_q <= 1'b1;
+      end
+
+      if (closing_q && head_confirm_i && head_sent_i) begin
+        state_q   <= VcIdle;
+        closing_q <= 1'b0;
       end
 
       // The confirmation can belong to the packet before a head decoded behind its tail
@@ -449,6 +464,7 @@ module sr_input_vc
         state_q     <= VcWait;
         head_read_q <= 1'b0;
         head_sent_q <= 1'b0;
+        closing_q   <= 1'b0;
       end
 
       // Age counts the cycles the head lost in allocation
@@ -478,7 +494,8 @@ module sr_input_vc
   /* verilator lint_off SYNCASYNCNET */
   DecodeWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decode_i && !redecode_i |-> state_q == VcIdle || (read && front_tail_i));
+      decode_i && !redecode_i |-> state_q == VcIdle || (read && front_tail_i) ||
+      (closing_q && head_sent_i));
 
   RedecodeWhenWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -561,6 +578,17 @@ module sr_input_vc
 
   NoArrivalWhilePoisoned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) poison_q |-> !arrive_i);
+
+  // The read of a one-flit packet is confirmed in the next cycle, sent or rewound
+  ClosingConfirmedNext :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      closing_q |-> state_q == VcActive && head_read_q && !head_sent_q && head_confirm_i);
+
+  ClosingNoRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) closing_q |-> !sa_req_o.valid && !read_i);
+
+  ClosingEndsInOneCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) closing_q |=> !closing_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

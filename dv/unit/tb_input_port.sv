@@ -714,7 +714,8 @@ module tb_input_port
       void'(vc_q[v].pop_front());
       if (vc_q[v].size() > 0 && vc_q[v][0].head_arrive >= 0) begin
         vc_q[v][0].front_since = cycle > vc_q[v][0].head_arrive ? cycle : vc_q[v][0].head_arrive;
-        vc_q[v][0].ready_at = cycle;
+        // Behind a single-flit packet the head waits for the cycle that confirms the send
+        vc_q[v][0].ready_at = (pkt.flits.size() == 1) ? cycle + 1 : cycle;
         if (vc_q[v][0].head_arrive == cycle) begin
           vc_q[v][0].bypass = 1;
           vc_q[v][0].ready_at = cycle + 1;
