@@ -108,6 +108,7 @@ module sr_input_vc
   logic                                   closing_q;  // one-flit packet waits for its confirmation
   logic                                   first_q;  // first cycle after decode
   logic                                   stale_q;  // epoch older than active at decode
+  logic       [         1:0]              cand_known_q;  // port in use when next-hop routes were made
   sr_header_t                             info_q;  // header of the packet, route fields as now
 
   // DECODE
@@ -138,7 +139,7 @@ module sr_input_vc
 
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      cand_up[c] = cand_valid_q[c] && up[cand_port_q[c]];
+      cand_up[c] = cand_valid_q[c] && up[cand_port_q[c]] && cand_known_q[c];
     end
   end
 
@@ -407,7 +408,9 @@ module sr_input_vc
       first_q      <= 1'b0;
       stale_q      <= 1'b0;
       info_q       <= '0;
+      cand_known_q <= '0;
     end else if (decode_i) begin
+      for (int unsigned c = 0; c < 2; c++) cand_known_q[c] <= up[route_i.cand_port[c]];
       state_q      <= sink ? VcSink : VcWait;
       cand_valid_q <= route_i.cand_valid;
       cand_port_q  <= route_i.cand_port;
