@@ -27,7 +27,7 @@ Port 0 is the local port. Port ``1 + 2d`` is the plus direction of dimension ``d
 ``LinkLatency``         10         10        W, one-way latency pin to pin in cycles
 ``LinkSkew``            12         12        K, most cycles between the two ends seeing a link fall
 ``EjectDepth``          4          4         entries of each per-class eject queue
-``RecordDepth``         16         16        fault record queue entries
+``RecordDepth``         32         32        fault record queue entries
 ``RefreshPeriod``       64         64        cycles between sideband refreshes
 ======================  =========  ========  ==========================================
 

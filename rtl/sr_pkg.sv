@@ -24,7 +24,7 @@ package sr_pkg;
       LinkLatency: 10,
       LinkSkew: 12,
       EjectDepth: 4,
-      RecordDepth: 16,
+      RecordDepth: 32,
       RefreshPeriod: 64
   };
 
@@ -35,7 +35,7 @@ package sr_pkg;
       LinkLatency: 10,
       LinkSkew: 12,
       EjectDepth: 4,
-      RecordDepth: 16,
+      RecordDepth: 32,
       RefreshPeriod: 64
   };
 
