@@ -181,6 +181,17 @@ load  accepted  excess mean   excess max  credit stall  inject held  eject idle 
 
 From 0.45 on some input buffer has its whole pool in use and the accepted rate stays between 0.43 and 0.45. Credit stalls grow about ninefold from 0.40 to 0.60. The worst router for credit stalls lies in the middle two x columns at every load, for example (2,2,3) with 4,501 stalled cycles at 0.50. Eject idle cycles, in which a delivered packet waits for its next flit, level off near 950 per router from 0.50 on.
 
+Limiting resource
+-----------------
+
+The cut is not what saturates. Its channels carry 0.45 flits per cycle at the peak and could carry one. The rate is set by how fast a single worm moves:
+
+- A VC can have at most 18 flits outstanding when it streams alone on a link, and 12, 9 or 7 to 8 when two, three or four VCs stream together (Credits section of the specification). Over the 27-cycle loop a worm therefore moves at most 0.67, 0.44, 0.33 or 0.28 flits per cycle, and a 9-flit packet holds its output VC for 14 to 32 cycles before any blocking downstream.
+- An output VC serves one packet at a time, so heads queue behind these slow worms. That is the head excess of 20 to 30 cycles per hop from 0.50 on, and every waiting head keeps its own flits and those behind it in the buffer, which shows up upstream as credit stalls.
+- The eject channel of a class also serves one packet at a time and runs at that packet's arrival rate. At 0.50 a router delivers about 900 flits per window and its two eject channels are open, with no flit to offer, for another 945 cycles, so an open eject channel delivers about one flit every two cycles.
+
+The buffer size, the reservation and the 27-cycle loop are fixed by the requirements, and a share scale below two would stop a 17-flit packet from streaming on an idle mesh, so the pool rule is already at its tightest setting. Raising the accepted rate further needs worms that move faster or hold their VC for less time.
+
 Residual routing failures
 =========================
 
