@@ -60,7 +60,7 @@ First review
      - A single-flit packet sits in the output register when the link drops, or is on the wire when it dies, and neither end records it.
      - serious
      - A flit counts as sent only on the pins with the link up. The output port reports the packets sent in the last W cycles as unconfirmed.
-     - ``link_down_every_flit`` (mesh), a known issue: a single-flit packet caught unsent on the pins is reported with a cut record and lost, where the specification keeps it whole.
+     - ``link_down_every_flit`` (mesh), with a link drop at every flit position of single-flit and longer packets.
    * - L5
      - The far end's link comes up 8 cycles later, the single credit-init is lost, and the port never gets credits.
      - serious
@@ -133,7 +133,7 @@ Second review
      - A head is read from the buffer and caught unsent in the output register when the link drops. Its slot and credit are already reused, so the packet cannot be re-routed.
      - serious
      - A slot is freed and its credit returned only after its flit has been sent onward. Rewinding the VC to the unsent head is part of the link-down work.
-     - ``link_down_every_flit`` (mesh), a known issue (see L4).
+     - ``link_down_every_flit`` (mesh).
 
 Review of the pool share and the fault path
 ===========================================
@@ -201,3 +201,55 @@ The sender's limit on each VC's share of the pool, and the specification's rules
      - ``regs_3d_events_seed1``; the removal case is not yet tested.
 
 The reviewer also recomputed the 28-cycle credit loop (27 for a body flit), the per-VC rates with one, two and three VCs streaming, the 16 and 22 slots held by one and two blocked VCs, the stream of a 17-flit packet on an idle mesh, credit-init with link-up edges 12 cycles apart, the re-route of a head whose only port went down while labeling (finding L1), a head caught unsent in the output register, and the register offsets of both builds, and found them sound. Node removal with a neighbor whose allocated head has not yet left was not shown to fail and not shown sound, because the specification bounds no arbitration delay at the neighbor.
+
+Review of the link-down revisions
+=================================
+
+A single-flit packet now stays in its VC until the cycle that confirms its send, an unsent tail is cut with a record pushed by the input port, the output port keeps its sent tails in one slot per cycle of the unconfirmed window and holds the port until their records are taken, a live port without a word of the route epoch gives the route computation the last word received, and the record queue holds 32 entries. One reviewer with no part in these rules and only the specification and the requirements worked cases through them by hand. No simulation or model was run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E9
+     - A head read in cycle ``t`` is not sent, and its tail is read in ``t + 1`` and not sent either. As written, the tail rule cuts the packet while the head rule sends it again, so the worm is sent without a tail or is reported although delivered.
+     - serious
+     - The tail rule applies only when the head was sent before the tail was read. A tail read right after an unsent head is read again and records nothing. The design already voided that read.
+     - ``link_down_every_flit`` (mesh)
+   * - E10
+     - A link repaired with skewed rises: the neighbor starts a new epoch from scratch and its first words show a node as usable that is unsafe once labeling settles. The upstream router, with no word of its route epoch from the neighbor, routes on that last word, and the packet is sunk two hops on without having used a failed link.
+     - serious
+     - Open. Proposed: the last word counts only when it shows stable labels, otherwise the port is not used for lookahead.
+     - None yet. ``link_flap_skewed`` (mesh) still fails on a related stale route and is a known issue.
+   * - E11
+     - The specification did not say whether the 22 slots keep turning during the hold, nor whether a slot empties when its record is taken, so records could vanish or be reported twice after a second drop.
+     - serious
+     - The window stops from the drop until the last record is taken, and a taken record empties its slot. The design already behaved so.
+     - ``out3d_cut_seed5`` and ``out4d_cut_seed15`` (output port bench)
+   * - E12
+     - Three output ports fall a few cycles apart while one input port has tails of six packets caught unsent. Its four-entry queue of cut records fills before the controller serves it.
+     - minor
+     - Open. The queue is checked by an assertion that fires in simulation. The outcome in silicon is not stated.
+     - None yet.
+   * - E13
+     - The end of the hold is given as about 22 times the number of record sources, which a test cannot check because epoch-change records and the rotation rule are not counted.
+     - minor
+     - Open.
+     - None yet.
+   * - E14
+     - A head whose preferred port is held after a drop and whose other candidate is idle waits for the hold to end, up to about 290 cycles, because selection moves only when the preferred output VC is held by another packet.
+     - minor
+     - Open. Proposed: a held port counts as down for selection.
+     - None yet.
+   * - E15
+     - A tail read in the cycle before its link drops is not sent, and the text freed a slot only after its flit was sent onward, which would leak one credit upstream.
+     - minor
+     - A body or tail flit caught unsent frees its slot and returns its credit as if sent. The design already did so.
+     - ``link_down_every_flit`` (mesh)
+
+The reviewer also found sound: the record queue full during the hold (records are still taken, so the hold ends), an old-epoch head behind a held port (it drains within about 290 cycles in 3D and 380 in 4D), the head queued behind a single-flit packet at a drop, one cut record for a packet with its head sent and several flits unsent, a head decoded while its candidate port was down (re-routed in the first draining cycle), and the reset of one router while its neighbor holds the port to it.

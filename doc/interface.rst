@@ -164,7 +164,7 @@ With four VCs streaming the shares settle at 6, 6, 5 and 5 pool slots, because a
 
 The pool is shared by both classes. A blocked VC keeps the slots it holds, but it takes no new pool slot once its share reaches twice the free pool. One blocked VC therefore holds at most 16 pool slots, and two blocked VCs at most 22 (one takes 16 while alone, and the other can then take 6). When both VCs of one class are blocked, each VC of the other class keeps its two reserved slots, and the class can still take the last two pool slots. The other class thus moves at least six flits per credit loop on the link, and each of its VCs at least two, which is the guarantee the two classes give each other. Three blocked VCs can hold the whole pool. Because each class also ejects one packet at a time, one slow worm can set the delivery rate of its class at a node for as long as it lasts.
 
-A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot.
+A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot. A body or tail flit caught unsent belongs to a packet that is cut, so its slot is freed and its credit returned in the cycle after, as if it had been sent.
 
 Credit-init
 -----------
@@ -427,14 +427,14 @@ The input VC sees ``port_up`` of its output port through a register, so it acts 
 
 - A head read in cycle ``t`` is sent when its port is up in ``t + 1``. Otherwise its slot is kept and the VC's front returns to it in ``t + 1``. A flit of the same VC read in ``t + 1`` is read again later, and a head queued behind the packet is not decoded in ``t + 1``.
 - A single-flit packet is treated the same way. Its VC holds it until ``t + 1``, so when it was not sent it waits for allocation again with its flit at the front, and nothing is recorded.
-- A tail of a longer packet read in cycle ``t`` and not sent in ``t + 1`` ends a packet whose head was sent, so the packet is cut. The VC has already left the packet, so the input port pushes the cut record on its behalf, with the output port and output VC as for any cut.
+- A tail of a longer packet read in cycle ``t`` and not sent in ``t + 1``, whose head was sent before ``t``, ends a packet whose head was sent, so the packet is cut. A tail read in the cycle after its unsent head was read is read again with the rest of the packet and records nothing. The VC has already left the packet, so the input port pushes the cut record on its behalf, with the output port and output VC as for any cut.
 - A VC that holds an output VC and has not read its head returns to waiting in the cycle after it sees the port down.
 - A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
 - A waiting head does not request a candidate whose port is down, and prefers the other candidate.
 
 The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency + LinkSkew`` cycles before the link fell (22 cycles), because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
 
-The output port keeps one history slot for each of those 22 cycles, holding the packet whose tail was sent in that cycle. At the link drop the filled slots become the unconfirmed records. Until the last of them has been taken by the controller, the port allocates no output VC and sends no flit, even when the link is up again, because a new tail would overwrite a record that still waits. The controller serves its record sources in turn (13 in the 3D build, 17 in the 4D build), so the hold ends within about 22 times that number of cycles after the drop.
+The output port keeps one history slot for each of those 22 cycles, holding the packet whose tail was sent in that cycle. At the link drop the filled slots become the unconfirmed records. The window stops from the drop until the last record is taken, and a slot empties when its record is taken, so a second drop in that time adds no record. Until the last of them has been taken by the controller, the port allocates no output VC and sends no flit, even when the link is up again, because a new tail would overwrite a record that still waits. The controller serves its record sources in turn (13 in the 3D build, 17 in the 4D build), so the hold ends within about 22 times that number of cycles after the drop.
 
 Link down at the receiver
 -------------------------
