@@ -19,6 +19,7 @@ testbench                 what it does
 ``tb_route_enum``         model only: all pairs on the fault-free meshes, and every single-link fault
 ``tb_input_port``         one network input port against a modeled link partner, allocators and downstream
 ``tb_alloc``              the VC and switch allocators together, random and directed
+``tb_output_port``        the crossbar, one output port per network port and the local output, against an independent model of the sender rules
 ``tb_regs``               the APB register block against its own register model and a modeled reconfiguration controller
 ``tb_label_mesh``         one label engine and reconfiguration controller per node of a 4x4x4, 3x3x3 or 3x3x3x3 mesh, sideband links per the link contract
 ``tb_mesh``               the 4x4x4 mesh of 64 routers or the 3x3x3x3 mesh of 81, with link partners, NI models and monitors
@@ -38,6 +39,7 @@ test                              purpose
 ``route_unsafe_destination_3d``   a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
 ``route_enum_3d``, ``_4d``        every pair arrives in the Manhattan distance on fault-free meshes; residual-failure report
 ``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
+``out*``                          output ports: random traffic, reset in mid-traffic, single-VC and multi-VC rates, blocked VCs, cuts and unconfirmed records at link drops, a short link
 ``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
 ``regs_3d_map``, ``regs_4d_map``  every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
 ``regs_*_events_seed*``           each meeting case of the register map, interrupt enables, ``ERRORS`` per port, node removal
@@ -251,6 +253,6 @@ Mutants
 Not yet done
 ============
 
-- The output port, the crossbar, the local input and output have no testbench of their own, so the mutant table has no rows for them and holds fewer than the 30 rows the requirements ask for.
+- The local input has no testbench of its own. Its mutant rows are caught by mesh tests.
 - Coverage is not run in CI.
 - The layout (``make pnr``) is not set up.

@@ -78,15 +78,14 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 
 ## Known issues
 
-- The 3D throughput target is missed: the peak accepted throughput is 0.462 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). From an offered load of 0.45 some input buffer has its whole pool in use, and credit stalls dominate (stall accounting in `doc/verification.rst`).
+- The 3D throughput target is missed: the peak accepted throughput is 0.462 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). The cut channels carry about 0.45 flits per cycle. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate (analysis under "Limiting resource" in `doc/verification.rst`).
 - With three faulty nodes the peak was 0.300 per live node against 0.45 (`three_faulty_nodes_3d`).
+- A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (`route_enum_3d`, `route_enum_4d`). These packets are sunk and reported, so the link-down tests accept them as routing failures, which the requirement does not.
-- A head whose only candidate port goes down while its router labels a second epoch is not re-routed, and its packet hangs (`trigger_during_labeling`). A similar hang follows a faulty corner node (`fault_edge_corner`).
-- A single-flit packet caught unsent on the pins when its link falls is reported with a cut record and lost, where the specification keeps it whole (`link_down_every_flit`).
-- After a short link bounce the upstream router computes routes for the next hop from an empty word and sinks healthy packets. The specification does not yet say what a missing word means (`link_flap_skewed`).
-- A packet lost at a 4D edge link was not reported by any record (`link_down_4d_edge`).
-- `o1_response_drain` fails its present check, which asks for every response to be delivered during a long request hold. The check must be restated as the guarantee between the classes.
-- The output port keeps 44 history entries per network port for unconfirmed records (about 2,500 flops each), and a link that flaps faster than records are taken can overflow them.
+- After a short link bounce a head decoded while the link was down can still carry a route for the neighbor computed without that neighbor's word, and a healthy packet is sunk (`link_flap_skewed`). The last word received is used while no word of the route epoch is kept, and it can show labels that are not yet stable (design review E10).
+- A neighbor of a router reset alone cut a worm on the link to it without a cut record (`router_reset_alone_3d`). `router_reset_alone_4d` has not yet been seen passing.
+- After a link drop the output port sends nothing until every unconfirmed record of the drop has been taken, up to about 290 cycles in 3D, and a waiting head whose first choice is that port does not move to its other candidate meanwhile (design review E14).
+- An input port keeps four cut records of unsent tails. Several of its output ports falling within a few cycles can fill it, which an assertion flags in simulation and the specification does not settle (design review E12).
 - Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
 - A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
-- The mutant table holds 23 rows, below the 30 the requirements ask for, because the output port, the crossbar and the local ports have no testbench of their own. Coverage is not measured in CI.
+- The local input has no testbench of its own, and coverage is not measured in CI.
