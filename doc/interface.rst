@@ -27,7 +27,7 @@ Port 0 is the local port. Port ``1 + 2d`` is the plus direction of dimension ``d
 ``LinkLatency``         10         10        W, one-way latency pin to pin in cycles
 ``LinkSkew``            12         12        K, most cycles between the two ends seeing a link fall
 ``EjectDepth``          4          4         entries of each per-class eject queue
-``RecordDepth``         16         16        fault record queue entries
+``RecordDepth``         32         32        fault record queue entries
 ``RefreshPeriod``       64         64        cycles between sideband refreshes
 ======================  =========  ========  ==========================================
 
@@ -164,7 +164,7 @@ With four VCs streaming the shares settle at 6, 6, 5 and 5 pool slots, because a
 
 The pool is shared by both classes. A blocked VC keeps the slots it holds, but it takes no new pool slot once its share reaches twice the free pool. One blocked VC therefore holds at most 16 pool slots, and two blocked VCs at most 22 (one takes 16 while alone, and the other can then take 6). When both VCs of one class are blocked, each VC of the other class keeps its two reserved slots, and the class can still take the last two pool slots. The other class thus moves at least six flits per credit loop on the link, and each of its VCs at least two, which is the guarantee the two classes give each other. Three blocked VCs can hold the whole pool. Because each class also ejects one packet at a time, one slow worm can set the delivery rate of its class at a node for as long as it lasts.
 
-A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot.
+A slot is freed, and its credit returned, only after its flit has been sent onward (on the downstream pins with that link up, or taken into an eject queue). A head that is caught unsent can then be re-routed from its own slot. A body or tail flit caught unsent belongs to a packet that is cut, so its slot is freed and its credit returned in the cycle after, as if it had been sent.
 
 Credit-init
 -----------
@@ -347,18 +347,18 @@ In idle a router advertises its active epoch, its active labels and masks, the d
 - The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
 
-A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks.
+A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
-A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch, or zero when the link is down or no such word is kept. The router's own word for the route computation is its word of the route epoch, masked as above.
+A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch. When no such word is kept from a port in use, the last word received on that port since the link came up is given instead, and while the port is not in use the word is zero. A neighbor whose link has just come up can advertise only a newer epoch, and routing with its masks of that epoch is safe because the routes of every epoch are drawn from one superset. The router's own word for the route computation is its word of the route epoch, masked as above.
 
 Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================
 
-A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles. A packet queued behind another in the same VC leaves at the earliest two cycles after that packet's tail, so a VC streaming back-to-back packets loses one cycle per packet.
+A head presented on ``flit_i`` in cycle ``t`` is presented on ``flit_o`` of the chosen port in cycle ``t + 4`` on an idle router, and an injected head taken in cycle ``t`` is presented in ``t + 4`` as well. A head bound for the local port is presented on ``eject_flit_o`` with ``eject_valid_o`` in cycle ``t + 4``. Body flits follow at one per cycle when credits allow, so a 17-flit packet leaves on 17 consecutive cycles. A packet queued behind another in the same VC leaves at the earliest two cycles after that packet's tail, so a VC streaming back-to-back packets loses one cycle per packet. Behind a single-flit packet it leaves at the earliest three cycles after that flit, because the VC keeps the flit until the pins confirm that it was sent (see Link down at the sender).
 
-An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A queued head is at the front of its VC, either behind a tail (ready at the earliest in the cycle that tail is read) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
+An input port decodes at most one head per cycle. A head is ready for decode in two ways. A bypass head enters an empty VC and is ready in its stage-2 cycle. A VC whose single-flit packet was read in the cycle before counts as empty here once the flit is confirmed sent. A queued head is at the front of its VC, either behind a tail (ready at the earliest in the cycle that tail is read, or in the cycle after when the tail is a single-flit packet) or as a bypass head that was not decoded in its stage-2 cycle. A bypass head is decoded before queued heads, except in the cycle after a bypass was decoded while a queued head was ready. In that cycle a queued head is decoded instead, so neither kind can be starved. Among queued heads the lowest VC goes first.
 
 A head whose route has ``sink`` set is decoded like any other head and is never allocated. From the cycle after its decode its VC drops one flit per cycle up to the tail, each flit at the earliest in the cycle after it was written to the buffer. A drop takes the cycle only when no flit read in the previous cycle is being freed, and among sinking VCs the lowest goes first. The credit of a dropped flit is driven in the next cycle, as for a flit sent onward. A head queued behind a dropped tail is ready in the cycle after that drop.
 
@@ -420,7 +420,7 @@ Every route a router computes carries ``route`` of its epoch state in the header
 
 We add these rules for the input ports:
 
-- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head rewound after its port went down (see Link down at the sender) is no longer allocated, and its bit is set again when its epoch is older than ``target``.
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
 - A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
 - The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
@@ -457,11 +457,15 @@ In the first cycle in which ``link_up_i`` of an output port is low, every output
 The input VC sees ``port_up`` of its output port through a register, so it acts one cycle late, except where it confirms a flit on the pins:
 
 - A head read in cycle ``t`` is sent when its port is up in ``t + 1``. Otherwise its slot is kept and the VC's front returns to it in ``t + 1``. A flit of the same VC read in ``t + 1`` is read again later, and a head queued behind the packet is not decoded in ``t + 1``.
+- A single-flit packet is treated the same way. Its VC holds it until ``t + 1``, so when it was not sent it waits for allocation again with its flit at the front, and nothing is recorded.
+- A tail of a longer packet read in cycle ``t`` and not sent in ``t + 1``, whose head was sent before ``t``, ends a packet whose head was sent, so the packet is cut. A tail read in the cycle after its unsent head was read is read again with the rest of the packet and records nothing. The VC has already left the packet, so the input port pushes the cut record on its behalf, with the output port and output VC as for any cut.
 - A VC that holds an output VC and has not read its head returns to waiting in the cycle after it sees the port down.
 - A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
 - A waiting head does not request a candidate whose port is down, and prefers the other candidate.
 
 The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency + LinkSkew`` cycles before the link fell (22 cycles), because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
+
+The output port keeps one history slot for each of those 22 cycles, holding the packet whose tail was sent in that cycle. At the link drop the filled slots become the unconfirmed records. The window stops from the drop until the last record is taken, and a slot empties when its record is taken, so a second drop in that time adds no record. Until the last of them has been taken by the controller, the port allocates no output VC and sends no flit, even when the link is up again, because a new tail would overwrite a record that still waits. The controller serves its record sources in turn (13 in the 3D build, 17 in the 4D build), so the hold ends within about 22 times that number of cycles after the drop.
 
 Link down at the receiver
 -------------------------
@@ -498,7 +502,7 @@ kind              pushed by                 ``port`` and ``vc``         ``src``,
 
 ``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
 
-Each input VC keeps at most one packet record (routing failure or cut) and one truncation record. The port offers them one at a time, truncations first and then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
+Each input VC keeps at most one packet record (routing failure or cut) and one truncation record, and the input port queues up to four cut records of tails caught unsent. The port offers them one at a time, the queued cut records first, then truncations, then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
 
 Protocol model
 --------------
