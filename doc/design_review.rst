@@ -272,16 +272,16 @@ The top row detour, the face rule, the deroute turn at the ld = 0 face, the 4D h
      - 3x3x3x3, link (1,1,1,1)-(2,1,1,1) dead. A packet held at (1,2,1,1) after escape E1 and an x- hop on VC0 is re-routed there. The re-route starts from the route computed for (1,2,1,1), which is already P1 inc, so the hold is lost and the packet takes y- on VC0. With three other packets of the same fault set this closes the cycle x VC0, y- VC0, x VC1, y+ VC0. With re-routes counted, 18 of the 297 single-fault sets of the 4D mesh give a cycle.
      - serious
      - The hold is keyed on the arrival at ``c`` (an x port on VC0), so a re-route keeps it. The arrival VC becomes an input of the route function. By the reviewer's enumerator this leaves no cycle in any single-fault set, any pair of dead links in one plane instance, or any pair of adjacent faulty nodes.
-     - ``route_enum_4d`` and the transition tests must count re-route edges; not yet done.
+     - ``route_enum_4d``, ``route_enum_4d_nodes`` and ``route_enum_4d_transition_reroutes`` with re-routes counted, ``route_compute_mesh_4d`` with both arrival VCs
    * - R6
      - 4x4x4, node (2,2,2) faulty. A packet for it reaches (1,1,2) with ``suspect`` set, and its only next hop computes a failure. The selection rule drops that candidate and re-routes the head, which gives the same route again, so the head neither moves nor is sunk and holds its VC for good.
      - serious
      - The drop applies only outside idle and to a head not yet re-routed at this router. Such a head is forwarded, and the next router sinks it.
-     - Mesh tests with faulty nodes (``two_adjacent_nodes``, ``fault_edge_corner``); not yet run with the new rules.
+     - ``two_adjacent_nodes`` and ``fault_edge_corner`` (mesh), whose hop monitor accepts a failure route only from a router that was draining or idle since the head arrived
    * - R7
      - A fault sets ``suspect``, the fault is repaired, and a second single fault then makes the head wait and be re-routed with the old ``suspect``, which turns a reachable destination into a failure.
      - minor
      - A head re-routed under a newer epoch than its own has ``suspect`` cleared first.
-     - None yet.
+     - None yet. The hop monitor's re-route model clears ``suspect`` in this way, but no test makes the case.
 
 The reviewer also found sound: no cycle in any single-fault set of the 4x4x4 mesh with re-routes counted, the shared y VC0 in 4D apart from R5, the ld channels of a last-plane row turning back only at the ld = 0 face, the detour and its return running only from an earlier plane to a later one, the top row detour at a corner with a dead z link, and that labels cannot oscillate within an epoch because the dead-end term feeds no label. The route enumeration with re-routes under changed labels, a dead link together with a faulty node in one plane, and the counts of detour pairs and paths were not checked by the reviewer.

@@ -7,7 +7,7 @@ The testbench is written in SystemVerilog classes and runs in Verilator 5.052. T
 Reference model
 ===============
 
-``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
+``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port and VC, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. A closure helper adds to the dependency graph every hop of every packet state reachable for a destination, including the re-route of a head at any router it waits at. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
 
 Testbenches
 ===========
@@ -25,7 +25,9 @@ testbench                 what it does
 ``tb_mesh``               the 4x4x4 mesh of 64 routers or the 3x3x3x3 mesh of 81, with link partners, NI models and monitors
 ========================  ==================================================================================================
 
-The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried (or of its re-route under an epoch that can still be in the mesh), the link VC follows the VC tables, the rewritten route equals the model's route for the next router under the labels of the header's epoch and is not a failure, and the other header fields are unchanged. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried (or of its re-route under an epoch that can still be in the mesh), the link VC follows the VC tables, the rewritten route equals the model's route for the next router under the labels of the header's epoch, and the other header fields are unchanged. The model's route for the next router takes the link VC as its arrival VC. A re-route keeps the head's arrival port and VC and clears ``suspect`` when the head's epoch is older than the one it is re-routed under.
+
+A rewritten route that is a failure is accepted only where the Selection section allows it, in idle or for a head re-routed at that router. The monitor takes each router's phase from its sideband words, whose stability count is the diameter only in draining and idle. A re-route that gives the carried route back cannot be told apart from no re-route, and re-routes happen only in draining or idle, so a failure route is accepted when the head was seen re-routed at that router or the router's words showed draining or idle at some time since the head left the router before it. The check therefore catches a failing candidate taken while the router labeled throughout, but not one taken in draining by a head that was never re-routed. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
@@ -33,14 +35,15 @@ Tests
 ================================  =================================================================================================
 test                              purpose
 ================================  =================================================================================================
-``route_compute_mesh_3d``         every route input on the fault-free 4x4x4 mesh and under every link and node fault on 3x3x3
+``route_compute_mesh_3d``         every route input, both arrival VCs of every network port included, on the fault-free 4x4x4 mesh and under every link and node fault on 3x3x3
 ``route_compute_mesh_4d``         the same for 3x3x3x3 and 2x2x2x3
 ``route_compute_random_seed*``    random masks and extents
 ``route_unsafe_destination_3d``   a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
-``route_enum_3d``, ``_4d``        every pair arrives on the fault-free mesh and under every single link fault, with no dependency cycle
+``route_enum_3d``, ``_4d``        every pair arrives on the fault-free mesh and under every single link fault, with no dependency cycle when every re-route is counted
 ``route_enum_*_nodes``            the same under every single node fault
 ``route_enum_*_transition``       packets under way when a single fault appears, a known issue for the face case of the specification
 ``route_enum_*_face_case``        the same check, failing on any lost packet state outside the face case
+``route_enum_*_reroutes``         the face case check with every re-route under the new labels counted in the dependency graph
 ``route_enum_*_adjacent_nodes``   two adjacent faulty nodes, failing pairs counted, failing on a dependency cycle
 ``route_enum_*_links_at_node``    two dead links at one node, counted in the same way
 ``route_enum_*_plane_sets``       two or three dead links in one plane, counted in the same way
@@ -78,6 +81,8 @@ test                              purpose
 ``link_flap_skewed``              link flaps with the far end up to 12 cycles late or early, and a short bounce
 ``three_faulty_nodes_3d``         uniform random traffic with three faulty nodes, accepted throughput per live node
 ================================  =================================================================================================
+
+A head arrives on either VC of a network port, so the route compute sweeps drive ``arrival_vc_i`` with both values there and with VC0 at the local port. Only the 4D hold reads that VC. Run once with a copy of the model that ignores the arrival VC it is given, ``route_compute_mesh_4d`` finds 169,920 of its 24,702,768 routes different from the RTL.
 
 Output port testbench
 =====================
@@ -210,6 +215,8 @@ On the fault-free meshes every pair arrives on every path in the Manhattan dista
 
 Single faults leave no failing pair and no dependency cycle. The hop bound is twice the mesh diameter, and no path runs more than 4 hops over the Manhattan distance.
 
+A head that waits at a router can be re-routed there, with the route computed at that router and its arrival port and VC kept, so it goes on holding the channel it arrived on. The single fault tests therefore also add every re-route to the graph of each fault set. From every packet state reachable for a destination, including those reached after an earlier re-route, the head is re-routed under the same labels, and the hops of the new route are added from the channel it holds. The states column counts the packet states visited over all destinations and fault sets, and the next column the re-routes that give another route than the one carried.
+
 =====  ==========================  ==============  =============  ======================
 build  test                        fault sets      failing pairs  dependency cycles
 =====  ==========================  ==============  =============  ======================
@@ -219,7 +226,18 @@ build  test                        fault sets      failing pairs  dependency cyc
 4D     ``route_enum_4d_nodes``     81 nodes        0              0
 =====  ==========================  ==============  =============  ======================
 
-The transition check takes every packet state reachable on the fault-free mesh (router, arrival port and the route carried there, for every destination), applies each single fault in turn, drops the states that sit at the failed node or came over the failed link or from the failed node, and walks the rest on. The route a packet carries keeps its fault-free candidates, less those whose port is down or whose next-hop route is a failure, and a packet with none left is re-routed with the new labels. Every later route uses the new labels. For each fault the test also builds one dependency graph of the new routing function together with the paths of these packets, from the channel each one arrived on, and fails on a cycle. None was found.
+=====  ==========================  ================================  ======================  ======================
+build  test                        packet states with re-routes      re-routes that change   dependency cycles
+=====  ==========================  ================================  ======================  ======================
+3D     ``route_enum_3d``           1,723,796                         840                     0
+3D     ``route_enum_3d_nodes``     740,800                           0                       0
+4D     ``route_enum_4d``           4,348,560                         1,368                   0
+4D     ``route_enum_4d_nodes``     1,588,974                         0                       0
+=====  ==========================  ================================  ======================  ======================
+
+We ran ``route_enum_4d`` and ``route_enum_4d_nodes`` once on a copy of the model whose 4D hold is keyed on the route carried (a packet entering P1's inc network from P0's inc network) instead of on the arrival. Without re-routes both pass. With re-routes they find cycles under 12 single link faults and 6 single node faults, 18 of the 297 single fault sets, which is the count the design review gives for that case. The re-route edges therefore do reach it.
+
+The transition check takes every packet state reachable on the fault-free mesh (router, arrival port and the route carried there, for every destination), applies each single fault in turn, drops the states that sit at the failed node or came over the failed link or from the failed node, and walks the rest on. The route a packet carries keeps its fault-free candidates, less those whose port is down or whose next-hop route is a failure, and a packet with none left is re-routed with the new labels, keeping its arrival port and VC and with ``suspect`` cleared because its epoch is older. Every later route uses the new labels. For each fault the test also builds one dependency graph of the new routing function together with the paths of these packets, from the channel each one arrived on, and fails on a cycle. None was found. ``route_enum_3d_transition_reroutes`` and ``route_enum_4d_transition_reroutes`` add to that graph the re-route of each of these packets and every re-route under the new labels on the way, as in the single fault tests. They find no cycle and lose the same states (3D 4,575,496 packet states with re-routes and 2,084 changed routes, 4D 10,588,164 and 2,448).
 
 =====  ======================================  ==========================  ===========
 build  test                                    packet states checked       lost
@@ -245,7 +263,7 @@ build  test                               fault sets                            
 4D     ``route_enum_4d_plane_sets``       210 sets of 2 or 3 links in a plane   90                       7,210
 =====  =================================  ====================================  =======================  =============
 
-The links at one node include every corner and edge node and every destination behind two of its links. The plane sets take every pair of links, and every run of three links around a square, within the plane instance through coordinate 1 of the other dimensions, for each plane. None of these sets gives a dependency cycle. Run on a copy of the model with the 4D hold rule of the specification removed, ``route_enum_4d`` finds cycles under 12 single link faults, and with every ld hop on VC0 the fault-free check fails on a cycle, so the graph check does detect cycles.
+The links at one node include every corner and edge node and every destination behind two of its links. The plane sets take every pair of links, and every run of three links around a square, within the plane instance through coordinate 1 of the other dimensions, for each plane. None of these sets gives a dependency cycle. The adjacent node and plane set tests count every re-route as the single fault tests do and still find none. The links at one node tests do not count re-routes, to stay within their time limit. Run on a copy of the model with the 4D hold rule of the specification removed, ``route_enum_4d`` finds cycles under 12 single link faults, and with every ld hop on VC0 the fault-free check fails on a cycle, so the graph check does detect cycles.
 
 Protocol model
 ==============

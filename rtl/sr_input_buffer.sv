@@ -83,6 +83,13 @@ module sr_input_buffer
     return next;
   endfunction
 
+  // Serial epoch order, a is newer than b
+  function automatic logic newer(sr_epoch_t a, sr_epoch_t b);
+    sr_epoch_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[EpochWidth-1];
+  endfunction
+
   // STAGE 1 REGISTER
 
   sr_flit_t stage_q;
@@ -291,19 +298,28 @@ module sr_input_buffer
     end
   end
 
-  // The one route computation of this router for its own heads
+  // A suspect mark from an older epoch is dropped, because its fault may have been repaired
+  logic reroute_old;
+  logic reroute_suspect;
+
+  assign reroute_old = newer(epoch_i.route, reroute_info_q.epoch);
+  assign reroute_suspect = reroute_info_q.route.suspect && (PortIndex != PortLocal) && !reroute_old;
+
+  // The one route computation of this router for its own heads. The low bit of the VC
+  // number is the VC within the class, and the local input uses VC0 of each class.
   sr_route_compute #(
       .Cfg(Cfg)
   ) u_reroute (
       .node_i       (node_i),
       .extent_i     (extent_i),
       .arrive_port_i(PortIndex),
+      .arrival_vc_i (reroute_vc_q[0]),
       .fresh_i      (PortIndex == PortLocal),
       .dst_i        (reroute_info_q.dst),
       .plane_i      (reroute_info_q.route.plane),
       .net_i        (reroute_info_q.route.net),
       .ordered_i    (reroute_info_q.ordered),
-      .suspect_i    (reroute_info_q.route.suspect && (PortIndex != PortLocal)),
+      .suspect_i    (reroute_suspect),
       .usable_i     (own_word_i.usable),
       .alive_i      (own_word_i.alive),
       .route_o      (reroute_route)
@@ -312,7 +328,7 @@ module sr_input_buffer
   logic unused_own_word;
   assign unused_own_word = ^{own_word_i.label, own_word_i.stability, own_word_i.removal,
                              own_word_i.reserved, own_word_i.settled, reroute_info_q.src,
-                             reroute_info_q.tag, reroute_info_q.age, reroute_info_q.epoch,
+                             reroute_info_q.tag, reroute_info_q.age,
                              reroute_info_q.msg_class, reroute_info_q.route.sink,
                              reroute_info_q.route.equal, reroute_info_q.route.cand_valid,
                              reroute_info_q.route.cand_port};
@@ -372,6 +388,7 @@ module sr_input_buffer
     logic        [WordIndexWidth-1:0] word_index;
     sr_sb_word_t                      word;
     sr_port_t                         arrive;
+    logic                             arrive_vc;
     logic                             unused_word;
 
     assign port = rc_input_q.cand_port[c];
@@ -379,6 +396,9 @@ module sr_input_buffer
         WordIndexWidth'(port - 1'b1);
     assign word = neighbor_word_i[word_index];
     assign arrive = (port == PortLocal) ? PortLocal : opposite_port(port);
+
+    // The packet arrives at the next router on the candidate's output VC
+    assign arrive_vc = vc_of(Cfg.NumDims, rc_input_q.plane, rc_input_q.net, port);
     assign unused_word = ^{word.epoch, word.label, word.stability, word.removal, word.reserved, word.settled};
 
     sr_route_compute #(
@@ -387,6 +407,7 @@ module sr_input_buffer
         .node_i       (step(node_i, port)),
         .extent_i     (extent_i),
         .arrive_port_i(arrive),
+        .arrival_vc_i (arrive_vc),
         .fresh_i      (1'b0),
         .dst_i        (rc_input_q.dst),
         .plane_i      (rc_input_q.plane),
@@ -792,12 +813,6 @@ module sr_input_buffer
   sr_epoch_t                          target_q;
   slot_t                              decode_slot;
 
-  function automatic logic newer(sr_epoch_t a, sr_epoch_t b);
-    sr_epoch_t diff;
-    diff = a - b;
-    return (diff != '0) && !diff[EpochWidth-1];
-  endfunction
-
   // A head decoded from the input register is written in this cycle
   assign decode_slot = header_from_stage ? write_slot : queued_slot[front_vc];
 
@@ -914,6 +929,14 @@ module sr_input_buffer
   BypassIsHead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (stage_q.valid && vc_idle[stage_q.vc] && unread_q[stage_q.vc] == '0) |-> stage_q.head);
+
+  // The next-hop route of a head was computed for the VC the head leaves on
+  HeadLeavesOnRoutedVc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_grant_i.valid && !read_void && read_ctrl.head && (st_grant_i.port != PortLocal) |->
+      st_flit_o.vc[0] == vc_of(
+      Cfg.NumDims, vc_info[read_vc].route.plane, vc_info[read_vc].route.net, st_grant_i.port
+  ));
 
   localparam int unsigned LastPlane = Cfg.NumDims - 2;
   localparam int unsigned LastLd = plane_ld_dim(Cfg.NumDims, 2'(LastPlane));

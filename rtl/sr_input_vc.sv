@@ -605,6 +605,21 @@ module sr_input_vc
         (epoch_i.phase != EpochIdle) |-> !next_route_q[c].sink);
   end
 
+  // A failing next hop sends a head to a re-route only outside idle and only once here,
+  // so any other re-route of a head with a current epoch has every candidate port down
+  logic [1:0] cand_port_down;
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      cand_port_down[c] = cand_valid_q[c] && !(up[cand_port_q[c]] && cand_known_q[c]);
+    end
+  end
+
+  FailureReroutesOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reroute_req_o && !stale_q && (rerouted_q || epoch_i.phase == EpochIdle) |->
+      cand_port_down == cand_valid_q);
+
   FirstRequestOnlyInIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       va_req_o.valid && first_q && !rerouted_q |-> epoch_i.phase == EpochIdle);

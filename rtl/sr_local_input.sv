@@ -68,6 +68,7 @@ module sr_local_input
         .node_i       (node_i),
         .extent_i     (extent_i),
         .arrive_port_i(PortLocal),
+        .arrival_vc_i (1'b0),
         .fresh_i      (1'b1),
         .dst_i        (header.dst),
         .plane_i      (2'd0),

@@ -7,6 +7,7 @@ module sr_route_compute
     input sr_coords_t node_i,  // router the route is for
     input sr_coords_t extent_i,  // highest coordinate per dimension
     input sr_port_t arrive_port_i,  // PortLocal when injected
+    input logic arrival_vc_i,  // VC within the class at node_i, VC0 when injected
     input logic fresh_i,  // plane and network chosen from scratch
     input sr_coords_t dst_i,
     input logic [1:0] plane_i,  // plane and network before node_i
@@ -77,6 +78,14 @@ module sr_route_compute
     assign port_open[n] = in_mesh & (arrive_port_i != sr_port_t'(n + 1));
     assign port_dst[n]  = others_zero[Dim] & off_unit[Dim] & toward;
   end
+
+  // Arrival over an x link, which carries P0 only
+  localparam sr_port_t XPlus = dim_port(DimX, 1'b0);
+  localparam sr_port_t XMinus = dim_port(DimX, 1'b1);
+
+  logic arrive_x;
+
+  assign arrive_x  = (arrive_port_i == XPlus) | (arrive_port_i == XMinus);
 
   assign reach_dst = port_dst & alive_i[NumNetPorts-1:0];
   assign dst_dead  = |(port_dst & ~alive_i[NumNetPorts-1:0]);
@@ -231,9 +240,10 @@ module sr_route_compute
     assign hd_ok = hd_hop & (Return ? hop_free[s][HdBit] : hop_ok[s][HdBit]);
 
     // A y- hop on VC0 right after an x hop on VC0 would close the cycle x VC0, y- VC0,
-    // x VC1, y+ VC0, so a packet in from escape E1 of P0 inc leaves by z+ first
+    // x VC1, y+ VC0, so a packet in from escape E1 of P0 inc leaves by z+ first. The hold
+    // follows the arrival link and VC rather than the carried route, so a re-route keeps it.
     if (Hold) begin : g_hold
-      assign ld_hold = ~fresh_i & (plane_i == 2'd0) & (net_i == NetInc) & off_neg[DimY];
+      assign ld_hold = arrive_x & ~arrival_vc_i & off_neg[DimY];
     end else begin : g_no_hold
       assign ld_hold = 1'b0;
     end
@@ -350,7 +360,7 @@ module sr_route_compute
     logic unused_bits;
     assign unused_bits = ^{node_i[MaxDims-1:NumDims], extent_i[MaxDims-1:NumDims],
         dst_i[MaxDims-1:NumDims], usable_i[MaxSubnets-1:NumSubnets],
-        alive_i[MaxNetPorts-1:NumNetPorts]};
+        alive_i[MaxNetPorts-1:NumNetPorts], arrival_vc_i, arrive_x};
   end
 
   // ASSERTIONS
@@ -387,6 +397,14 @@ module sr_route_compute
     assign on_plane[i] = |plane_match;
   end
 
+  // A 4D packet in from an x link on VC0 never leaves P1 inc by y- at this router
+  localparam sr_port_t YMinus = dim_port(DimY, 1'b1);
+
+  logic held_off_y;
+
+  assign held_off_y = (NumDims == 4) && arrive_x && !arrival_vc_i && off_neg[DimY] &&
+      (route_o.plane == 2'd1) && (route_o.net == NetInc);
+
   always_comb begin
     assert (route_o.cand_valid != 2'b10);
     assert (route_o.sink == (route_o.cand_valid == 2'b00));
@@ -401,6 +419,7 @@ module sr_route_compute
       assert (!route_o.cand_valid[i] || route_o.cand_port[i] == PortLocal ||
               route_o.cand_port[i] != arrive_port_i || reverse_ok[i]);
       assert (!route_o.cand_valid[i] || route_o.cand_port[i] == PortLocal || on_plane[i]);
+      assert (!held_off_y || !route_o.cand_valid[i] || route_o.cand_port[i] != YMinus);
     end
     assert ($onehot0(subnet_sel));
     assert ($onehot(in_plane));

@@ -23,11 +23,19 @@ module sr_vc_alloc
 
   // REQUEST SHAPE
 
-  // Network input ports never turn back, and the local input has one VC per class
+  // A network input port sends a packet back out on itself only on the last plane's hd+
+  // port (the return after the top row detour) and ld+ port (the deroute turn at the
+  // ld = 0 face). The local input has one VC per class.
+  localparam int unsigned LastPlane = Cfg.NumDims - 2;
+  localparam int unsigned LastLd = plane_ld_dim(Cfg.NumDims, 2'(LastPlane));
+  localparam int unsigned LastHd = plane_hd_dim(Cfg.NumDims, 2'(LastPlane));
+  localparam int unsigned LastLdPlus = int'(dim_port(LastLd, 1'b0));
+  localparam int unsigned LastHdPlus = int'(dim_port(LastHd, 1'b0));
+
   function automatic logic can_request(int unsigned in_port, int unsigned in_vc,
                                        int unsigned out_port);
     if (in_port == 0) return (in_vc % VcsPerClass) == 0;
-    return in_port != out_port;
+    return (in_port != out_port) || (out_port == LastHdPlus) || (out_port == LastLdPlus);
   endfunction
 
   // CANDIDATE CHOICE

@@ -91,6 +91,11 @@ package sr_ref_pkg;
 
   // ROUTE FUNCTION
 
+  // Default arrival VC, taken from the VC tables for the carried plane and
+  // network on the arrival port. That is the VC of every lookahead hop, but not
+  // of a re-route, whose callers must pass the VC the head arrived on.
+  localparam int ArriveVcOfHop = -1;
+
   function automatic bit ref_hop_usable(int unsigned num_dims, sr_coords_t node,
                                         sr_coords_t extent, sr_port_t arrive, sr_coords_t dst,
                                         int unsigned subnet, sr_port_t port,
@@ -127,7 +132,8 @@ package sr_ref_pkg;
                                           sr_coords_t dst, logic [1:0] plane, sr_net_e net,
                                           bit ordered, bit suspect,
                                           logic [MaxSubnets-1:0][3:0] usable,
-                                          logic [MaxNetPorts-1:0] alive);
+                                          logic [MaxNetPorts-1:0] alive,
+                                          int arrive_vc = ArriveVcOfHop);
     sr_route_t route;
     int off[MaxDims];
     int distance;
@@ -135,7 +141,7 @@ package sr_ref_pkg;
     int unsigned cur_plane;
     bit dec;
     bit entering;
-    bit from_p0_inc;
+    bit arrival_vc;
     bit was_suspect;
     bit deroute;
     bit detour;
@@ -157,6 +163,8 @@ package sr_ref_pkg;
     route = '0;
     last = ref_last_plane(num_dims);
     was_suspect = fresh ? 1'b0 : suspect;
+    if (arrive_vc >= 0) arrival_vc = arrive_vc[0];
+    else arrival_vc = !fresh && arrive != PortLocal && ref_vc(num_dims, plane, net, arrive);
     distance = 0;
     for (int d = 0; d < MaxDims; d++) begin
       off[d] = (d < int'(num_dims)) ? int'(dst[d]) - int'(node[d]) : 0;
@@ -176,7 +184,6 @@ package sr_ref_pkg;
     cur_plane = fresh ? 0 : int'(plane);
     dec = fresh ? 1'b0 : (net == NetDec);
     entering = fresh;
-    from_p0_inc = !fresh && plane == 2'd0 && net == NetInc;
     detour = 0;
     hold_ld = 0;
     forever begin
@@ -225,10 +232,14 @@ package sr_ref_pkg;
       else if (off[hd] < 0) dec = 1;
       else if (cur_plane != last) dec = node[hd] > 0;
       else dec = !(node[hd] < extent[hd]);
-      hold_ld = num_dims == 4 && cur_plane == 1 && from_p0_inc && !dec && off[1] < 0;
     end else if (cur_plane == last && !dec && off[hd] < 0) begin
       dec = 1;
     end
+
+    // An x hop on VC0 leads in only from P0's inc network. The hold goes by that
+    // arrival and not by the route carried, so a re-route here keeps it.
+    hold_ld = num_dims == 4 && cur_plane == 1 && !dec && !detour && off[1] < 0 &&
+              arrive != PortLocal && ref_port_dim(arrive) == 0 && !arrival_vc;
     subnet = 2 * cur_plane + (dec ? 1 : 0);
     route.plane = 2'(cur_plane);
     route.net = dec ? NetDec : NetInc;
@@ -714,10 +725,11 @@ package sr_ref_pkg;
       return word_at(node_index(node));
     endfunction
 
-    function sr_route_t route_at(sr_coords_t node, sr_port_t arrive, bit fresh, sr_coords_t dst,
-                                 logic [1:0] plane, sr_net_e net, bit ordered, bit suspect);
+    function sr_route_t route_at(sr_coords_t node, sr_port_t arrive, bit arrive_vc, bit fresh,
+                                 sr_coords_t dst, logic [1:0] plane, sr_net_e net, bit ordered,
+                                 bit suspect);
       return ref_route(num_dims, node, extent, arrive, fresh, dst, plane, net, ordered, suspect,
-                       usable(node), alive(node));
+                       usable(node), alive(node), int'(arrive_vc));
     endfunction
 
     // WALK
@@ -741,8 +753,8 @@ package sr_ref_pkg;
     // suspect flag, so it is kept per destination and reused by later sources. Returns 0 when
     // every path arrives within the hop bound, else a mask of Walk* flags.
     function int walk_all(sr_coords_t src, sr_coords_t dst, bit ordered, output sr_walk_t result);
-      return walk_from(src, route_at(src, '0, 1'b1, dst, '0, NetInc, ordered, 1'b0), -1, dst,
-                       ordered, result);
+      return walk_from(src, route_at(src, PortLocal, 1'b0, 1'b1, dst, '0, NetInc, ordered, 1'b0),
+                       -1, dst, ordered, result);
     endfunction
 
     // The same walk from a packet at node that carries route, which may have been
@@ -839,8 +851,9 @@ package sr_ref_pkg;
           end else begin
             color[child] = 1;
             stack_node.push_back(next);
-            stack_route.push_back(route_at(next, ref_reverse(port), 1'b0, dst, route.plane,
-                                           route.net, ordered, route.suspect));
+            stack_route.push_back(route_at(next, ref_reverse(port),
+                                           ref_vc(num_dims, route.plane, route.net, port), 1'b0,
+                                           dst, route.plane, route.net, ordered, route.suspect));
             stack_next.push_back(0);
             stack_state.push_back(child);
             stack_channel.push_back(channel(stack_node[top], port, route));
@@ -1049,7 +1062,7 @@ package sr_ref_pkg;
         if (src == dst || faulty[s]) continue;
         at_node.push_back(src);
         at_arrive.push_back(PortLocal);
-        at_route.push_back(route_at(src, PortLocal, 1'b1, dst, '0, NetInc, ordered, 1'b0));
+        at_route.push_back(route_at(src, PortLocal, 1'b0, 1'b1, dst, '0, NetInc, ordered, 1'b0));
         at_channel.push_back(-1);
       end
       head = 0;
@@ -1070,12 +1083,131 @@ package sr_ref_pkg;
           seen[id] = 1;
           at_node.push_back(next);
           at_arrive.push_back(ref_reverse(port));
-          at_route.push_back(route_at(next, ref_reverse(port), 1'b0, dst, route.plane, route.net,
-                                      ordered, route.suspect));
+          at_route.push_back(route_at(next, ref_reverse(port),
+                                      ref_vc(num_dims, route.plane, route.net, port), 1'b0, dst,
+                                      route.plane, route.net, ordered, route.suspect));
           at_channel.push_back(channel(at_node[head], port, route));
         end
         head++;
       end
+    endfunction
+
+    // RE-ROUTE CLOSURE
+
+    // Adds to the dependency graph every hop that a packet for dst can take
+    // under the present labels, from every healthy source and from each seed
+    // (a packet at seed_node that arrived on seed_arrive and VC seed_vc and
+    // carries seed_route). With reroutes set a packet can also be re-routed at
+    // any router it waits at. A re-route keeps the arrival port, the arrival
+    // VC and so the channel the head holds, and recomputes the route from the
+    // plane, network and suspect flag of the route carried. A seed's route is
+    // taken as older than the present labels, so its re-route clears suspect.
+    // Counts the packet states visited and the re-routes that change a route.
+    function void cdg_closure(sr_coords_t dst, bit ordered, bit reroutes,
+                              const ref sr_coords_t seed_node[$], const ref sr_port_t seed_arrive[$],
+                              const ref bit seed_vc[$], const ref sr_route_t seed_route[$],
+                              output int unsigned states, output int unsigned changed);
+      bit          seen[];
+      sr_coords_t  at_node[$];
+      sr_port_t    at_arrive[$];
+      bit          at_vc[$];
+      sr_route_t   at_route[$];
+      bit          at_seed[$];
+      int          head;
+      seen = new[num_nodes * MaxPorts * 2 * 16];
+      states = 0;
+      changed = 0;
+
+      // Fresh packets, then seeds
+      for (int unsigned s = 0; s < num_nodes; s++) begin
+        sr_coords_t src;
+        src = coords(s);
+        if (src == dst || faulty[s]) continue;
+        seen[closure_id(src, PortLocal, 1'b0, '0, NetInc, 1'b0)] = 1;
+        at_node.push_back(src);
+        at_arrive.push_back(PortLocal);
+        at_vc.push_back(1'b0);
+        at_route.push_back(route_at(src, PortLocal, 1'b0, 1'b1, dst, '0, NetInc, ordered, 1'b0));
+        at_seed.push_back(1'b0);
+      end
+      foreach (seed_node[i]) begin
+        at_node.push_back(seed_node[i]);
+        at_arrive.push_back(seed_arrive[i]);
+        at_vc.push_back(seed_vc[i]);
+        at_route.push_back(seed_route[i]);
+        at_seed.push_back(1'b1);
+      end
+
+      head = 0;
+      while (head < at_node.size()) begin
+        sr_coords_t node;
+        sr_port_t   arrive;
+        bit         vc;
+        sr_route_t  route;
+        int         in_channel;
+        node = at_node[head];
+        arrive = at_arrive[head];
+        vc = at_vc[head];
+        route = at_route[head];
+        head++;
+        states++;
+        if (route.sink || (route.cand_valid[0] && route.cand_port[0] == PortLocal)) continue;
+        in_channel = -1;
+        if (arrive != PortLocal)
+          in_channel = (int'(node_index(neighbor(node, arrive))) * MaxNetPorts +
+                        int'(ref_reverse(arrive)) - 1) * 2 + int'(vc);
+
+        // Hops
+        for (int i = 0; i < 2; i++) begin
+          sr_port_t   port;
+          sr_coords_t next;
+          bit         next_vc;
+          int unsigned id;
+          if (!route.cand_valid[i]) continue;
+          port = route.cand_port[i];
+          if (port == PortLocal || !port_alive(node, port)) continue;
+          add_dependency(in_channel, node, port, route);
+          next = neighbor(node, port);
+          next_vc = ref_vc(num_dims, route.plane, route.net, port);
+          id = closure_id(next, ref_reverse(port), next_vc, route.plane, route.net, route.suspect);
+          if (seen[id]) continue;
+          seen[id] = 1;
+          at_node.push_back(next);
+          at_arrive.push_back(ref_reverse(port));
+          at_vc.push_back(next_vc);
+          at_route.push_back(route_at(next, ref_reverse(port), next_vc, 1'b0, dst, route.plane,
+                                      route.net, ordered, route.suspect));
+          at_seed.push_back(1'b0);
+        end
+
+        // Re-route where the head waits. At the local input it is fresh and
+        // gives the same route again.
+        if (reroutes && arrive != PortLocal) begin
+          bit suspect;
+          int unsigned id;
+          sr_route_t again;
+          suspect = at_seed[head - 1] ? 1'b0 : route.suspect;
+          id = closure_id(node, arrive, vc, route.plane, route.net, suspect);
+          if (!seen[id]) begin
+            seen[id] = 1;
+            again = route_at(node, arrive, vc, 1'b0, dst, route.plane, route.net, ordered, suspect);
+            if (again != route) changed++;
+            at_node.push_back(node);
+            at_arrive.push_back(arrive);
+            at_vc.push_back(vc);
+            at_route.push_back(again);
+            at_seed.push_back(1'b0);
+          end
+        end
+      end
+    endfunction
+
+    // Route inputs of a packet state: router, arrival port and VC, and the
+    // plane, network and suspect flag carried before the router
+    protected function int unsigned closure_id(sr_coords_t node, sr_port_t arrive, bit vc,
+                                               logic [1:0] plane, sr_net_e net, bit suspect);
+      return (((node_index(node) * MaxPorts + int'(arrive)) * 2 + int'(vc)) * 4 + int'(plane)) * 4 +
+             int'(net) * 2 + int'(suspect);
     endfunction
 
   endclass

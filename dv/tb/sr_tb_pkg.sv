@@ -81,7 +81,11 @@ package sr_tb_pkg;
     longint       delivered;       // cycle the tail was ejected
     int unsigned  at_node;         // router holding the head
     sr_port_t     arrive;
+    bit           arrive_vc;       // VC within the class the head arrived on
     sr_route_t    route;           // route the head carries at at_node
+    sr_epoch_t    epoch;           // epoch of that route
+    longint       reached;         // cycle the head left the router before at_node
+    bit           rerouted;        // seen re-routed at at_node
     int           prev_channel;    // link channel the head arrived on, -1 when injected
     longint       head_seen;       // cycle the head reached at_node
     int unsigned  hops;
@@ -273,8 +277,14 @@ package sr_tb_pkg;
     int unsigned account_errors;
     string       first_account_error;
     int unsigned reroutes_seen;
+    int unsigned failures_forwarded;
     int unsigned ordered_restored;
     longint      fault_cycle;
+
+    // Phase of each router as its words show it. A router is calm while its
+    // word has a full stability count, that is in draining or idle.
+    bit          calm_now[MaxNodes];
+    longint      calm_until[MaxNodes];             // cycle of the word that ended the last calm spell
 
     function new(int unsigned num_dims, int unsigned radix);
       this.num_dims = num_dims;
@@ -307,6 +317,7 @@ package sr_tb_pkg;
       newest_epoch = '0;
       for (int n = 0; n < MaxNodes * MaxNetPorts; n++)
         for (int v = 0; v < NumVcs; v++) sent_open[n][v] = -1;
+      foreach (calm_until[n]) calm_until[n] = -1;
       clear_state();
     endfunction
 
@@ -529,14 +540,18 @@ package sr_tb_pkg;
       packets[id].injected = cycle;
       packets[id].at_node = src;
       packets[id].arrive = PortLocal;
-      packets[id].route = mesh.route_at(coords[src], PortLocal, 1'b1, coords[packets[id].dst],
+      packets[id].arrive_vc = 1'b0;
+      packets[id].epoch = newest_epoch;
+      packets[id].reached = cycle;
+      packets[id].rerouted = 0;
+      packets[id].route = mesh.route_at(coords[src], PortLocal, 1'b0, 1'b1, coords[packets[id].dst],
                                         2'd0, NetInc, packets[id].ordered, 1'b0);
       packets[id].prev_channel = -1;
       packets[id].head_seen = cycle;
       in_network++;
       inflight[id] = cycle;
       if (fault_mode) begin
-        packets[id].route = epoch_map[newest_epoch].route_at(coords[src], PortLocal, 1'b1,
+        packets[id].route = epoch_map[newest_epoch].route_at(coords[src], PortLocal, 1'b0, 1'b1,
                                                              coords[packets[id].dst], 2'd0, NetInc,
                                                              packets[id].ordered, 1'b0);
         if (node_dead[packets[id].dst] || node_removed[packets[id].dst]) exclude(id);
@@ -616,6 +631,7 @@ package sr_tb_pkg;
               found = 1;
               route = fresh;
               reroutes_seen++;
+              packets[id].rerouted = 1;
             end
           end
         `SR_CHECK(found,
@@ -626,11 +642,22 @@ package sr_tb_pkg;
         sr_tb_log::checks++;
       end
 
-      // A candidate whose next-hop route is a failure is never taken
-      `SR_CHECK(!header.route.sink,
-                $sformatf("%s packet %0d to %s: carried route %s, forwarded with the failure route %s for %s",
-                          where_port(node, port), id, node_str(packets[id].dst), route_str(route),
-                          route_str(header.route), node_str(next)));
+      // Outside idle a candidate whose next-hop route is a failure is taken
+      // only by a head re-routed here. A re-route that gives the carried route
+      // back cannot be seen, and re-routes happen only in draining or idle, so
+      // a router that was calm at some time since the head came counts too.
+      if (header.route.sink) begin
+        bit allowed;
+        allowed = packets[id].rerouted || calm_now[node] ||
+                  calm_until[node] >= packets[id].reached;
+        `SR_CHECK(allowed,
+                  $sformatf("%s packet %0d to %s: carried route %s, forwarded outside idle and draining with the failure route %s for %s",
+                            where_port(node, port), id, node_str(packets[id].dst), route_str(route),
+                            route_str(header.route), node_str(next)));
+        failures_forwarded++;
+        $display("router %s: packet %0d forwarded with a failure route for %s, cycle %0d",
+                 node_str(node), id, node_str(next), cycle);
+      end
       if (prefer_check && !route.equal)
         `SR_CHECK(route.cand_port[0] == port,
                          $sformatf("%s packet %0d: idle mesh, expected preferred port %0d",
@@ -648,7 +675,11 @@ package sr_tb_pkg;
       packets[id].prev_channel = channel;
       packets[id].at_node = next;
       packets[id].arrive = arrive;
+      packets[id].arrive_vc = flit.vc[0];
       packets[id].route = header.route;
+      packets[id].epoch = header.epoch;
+      packets[id].reached = cycle;
+      packets[id].rerouted = 0;
       packets[id].hops++;
       packets[id].head_seen = -1;
     endfunction
@@ -666,9 +697,9 @@ package sr_tb_pkg;
       vc = ref_vc(num_dims, route.plane, route.net, port);
       if (flit.vc != {packets[id].msg_class, vc}) return 0;
       if (!epoch_known[header.epoch]) return 0;
-      expected = epoch_map[header.epoch].route_at(coords[next], arrive, 1'b0, coords[packets[id].dst],
-                                                  route.plane, route.net, packets[id].ordered,
-                                                  route.suspect);
+      expected = epoch_map[header.epoch].route_at(coords[next], arrive, vc, 1'b0,
+                                                  coords[packets[id].dst], route.plane, route.net,
+                                                  packets[id].ordered, route.suspect);
       if (header.route == expected || !fault_mode) return header.route == expected;
 
       // The next router clears the bits of its own dead links at once, but the
@@ -682,7 +713,8 @@ package sr_tb_pkg;
         face = variant[1] ? masked(header.epoch) : epoch_map[header.epoch];
         if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                       route.plane, route.net, packets[id].ordered, route.suspect,
-                                      direct.usable(coords[next], face), direct.alive(coords[next])))
+                                      direct.usable(coords[next], face), direct.alive(coords[next]),
+                                      int'(vc)))
           return 1;
       end
       return 0;
@@ -702,20 +734,25 @@ package sr_tb_pkg;
       return masked_map[epoch];
     endfunction
 
-    // A re-route keeps the arrival port, plane, network and suspect flag the
-    // head carries, and is fresh only at the local input. Bit 0 of the mask
-    // variant takes the router's own word with the bits of links that went
-    // down since the epoch started cleared, bit 1 with their dead-end term.
+    // A re-route keeps the arrival port and VC, plane, network and suspect
+    // flag the head carries, and is fresh only at the local input. Suspect is
+    // cleared when the head's epoch is older than the one it is re-routed
+    // under. Bit 0 of the mask variant takes the router's own word with the
+    // bits of links that went down since the epoch started cleared, bit 1 with
+    // their dead-end term.
     function sr_route_t reroute(sr_epoch_t epoch, int unsigned variant, int unsigned id, int unsigned node);
       sr_route_t carried;
       sr_ref_mesh direct;
       sr_ref_mesh face;
+      bit suspect;
       carried = packets[id].route;
+      suspect = carried.suspect && !epoch_newer(epoch, packets[id].epoch);
       direct = variant[0] ? masked(epoch) : epoch_map[epoch];
       face = variant[1] ? masked(epoch) : epoch_map[epoch];
       return ref_route(num_dims, coords[node], extent, packets[id].arrive, packets[id].arrive == PortLocal,
                        coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
-                       carried.suspect, direct.usable(coords[node], face), direct.alive(coords[node]));
+                       suspect, direct.usable(coords[node], face), direct.alive(coords[node]),
+                       int'(packets[id].arrive_vc));
     endfunction
 
     // Epochs whose routes can still be in the mesh
@@ -967,6 +1004,12 @@ package sr_tb_pkg;
       sr_epoch_t epoch;
       epoch = word.epoch;
       advertised[node] = epoch;
+      if (int'(word.stability) >= int'(mesh.diameter)) begin
+        calm_now[node] = 1;
+      end else if (calm_now[node]) begin
+        calm_now[node] = 0;
+        calm_until[node] = cycle;
+      end
       if (!epoch_newer(epoch, newest_epoch)) return;
       generation++;
       epoch_generation[epoch] = generation;

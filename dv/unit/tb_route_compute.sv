@@ -10,6 +10,7 @@ module tb_route_compute;
   sr_coords_t node[2];
   sr_coords_t extent[2];
   sr_port_t   arrive[2];
+  logic       arrive_vc[2];
   logic       fresh[2];
   sr_coords_t dst[2];
   logic [1:0] plane[2];
@@ -24,6 +25,7 @@ module tb_route_compute;
     .node_i       (node[0]),
     .extent_i     (extent[0]),
     .arrive_port_i(arrive[0]),
+    .arrival_vc_i (arrive_vc[0]),
     .fresh_i      (fresh[0]),
     .dst_i        (dst[0]),
     .plane_i      (plane[0]),
@@ -39,6 +41,7 @@ module tb_route_compute;
     .node_i       (node[1]),
     .extent_i     (extent[1]),
     .arrive_port_i(arrive[1]),
+    .arrival_vc_i (arrive_vc[1]),
     .fresh_i      (fresh[1]),
     .dst_i        (dst[1]),
     .plane_i      (plane[1]),
@@ -107,9 +110,9 @@ module tb_route_compute;
     return text;
   endfunction
 
-  task automatic check_one(int unsigned dims, sr_coords_t n, sr_coords_t e, sr_port_t a, bit f,
-                           sr_coords_t d, logic [1:0] p, sr_net_e t, bit o, bit s, usable_t u,
-                           alive_t l);
+  task automatic check_one(int unsigned dims, sr_coords_t n, sr_coords_t e, sr_port_t a, bit v,
+                           bit f, sr_coords_t d, logic [1:0] p, sr_net_e t, bit o, bit s,
+                           usable_t u, alive_t l);
     int unsigned b;
     sr_route_t expected;
     sr_route_t seen;
@@ -118,6 +121,7 @@ module tb_route_compute;
     node[b] = n;
     extent[b] = e;
     arrive[b] = a;
+    arrive_vc[b] = v;
     fresh[b] = f;
     dst[b] = d;
     plane[b] = p;
@@ -127,7 +131,7 @@ module tb_route_compute;
     usable[b] = u;
     alive[b] = l;
     #1;
-    expected = ref_route(dims, n, e, a, f, d, p, t, o, s, u, l);
+    expected = ref_route(dims, n, e, a, f, d, p, t, o, s, u, l, int'(v));
     seen = route[b];
     comparisons++;
     if (seen === expected) return;
@@ -136,9 +140,9 @@ module tb_route_compute;
     fields = field_text(expected, seen);
     if (printed < max_prints) begin
       printed++;
-      $display("MISMATCH %0dD node %s extent %s arrive %0d fresh %0d dst %s plane %0d net %0d ordered %0d suspect %0d usable %h alive %b",
-               dims, coord_text(n, dims), coord_text(e, dims), a, f, coord_text(d, dims), p, t,
-               o, s, u, l);
+      $display("MISMATCH %0dD node %s extent %s arrive %0d VC%0d fresh %0d dst %s plane %0d net %0d ordered %0d suspect %0d usable %h alive %b",
+               dims, coord_text(n, dims), coord_text(e, dims), a, v, f, coord_text(d, dims), p,
+               t, o, s, u, l);
       $display("  expected %s", route_text(expected));
       $display("  seen     %s  (%s)", route_text(seen), fields);
     end
@@ -147,7 +151,8 @@ module tb_route_compute;
   // EXHAUSTIVE SWEEP OF ONE MESH
 
   // Fresh packets ignore plane, net and suspect, so one combination is drawn at
-  // random for them unless every one is asked for.
+  // random for them unless every one is asked for. A head arrives on either VC
+  // of a network port and on VC0 of the local port.
   task automatic sweep_mesh(sr_ref_mesh mesh, bit every_fresh_input);
     int unsigned dims;
     int unsigned planes;
@@ -161,25 +166,27 @@ module tb_route_compute;
       u = mesh.usable(n);
       l = mesh.alive(n);
       for (int a = 0; a <= 2 * int'(dims); a++) begin
-        for (int unsigned target = 0; target < mesh.num_nodes; target++) begin
-          sr_coords_t d;
-          d = mesh.coords(target);
-          for (int o = 0; o < 2; o++) begin
-            for (int p = 0; p < int'(planes); p++) begin
-              for (int t = 0; t < 2; t++) begin
-                for (int s = 0; s < 2; s++) begin
-                  check_one(dims, n, mesh.extent, sr_port_t'(a), 1'b0, d, 2'(p), sr_net_e'(t),
-                            o[0], s[0], u, l);
-                  if (every_fresh_input)
-                    check_one(dims, n, mesh.extent, sr_port_t'(a), 1'b1, d, 2'(p),
+        for (int v = 0; v < ((a == 0) ? 1 : 2); v++) begin
+          for (int unsigned target = 0; target < mesh.num_nodes; target++) begin
+            sr_coords_t d;
+            d = mesh.coords(target);
+            for (int o = 0; o < 2; o++) begin
+              for (int p = 0; p < int'(planes); p++) begin
+                for (int t = 0; t < 2; t++) begin
+                  for (int s = 0; s < 2; s++) begin
+                    check_one(dims, n, mesh.extent, sr_port_t'(a), v[0], 1'b0, d, 2'(p),
                               sr_net_e'(t), o[0], s[0], u, l);
+                    if (every_fresh_input)
+                      check_one(dims, n, mesh.extent, sr_port_t'(a), v[0], 1'b1, d, 2'(p),
+                                sr_net_e'(t), o[0], s[0], u, l);
+                  end
                 end
               end
+              if (!every_fresh_input)
+                check_one(dims, n, mesh.extent, sr_port_t'(a), v[0], 1'b1, d,
+                          2'($urandom_range(planes - 1)), sr_net_e'($urandom_range(1)), o[0],
+                          1'($urandom), u, l);
             end
-            if (!every_fresh_input)
-              check_one(dims, n, mesh.extent, sr_port_t'(a), 1'b1, d,
-                        2'($urandom_range(planes - 1)), sr_net_e'($urandom_range(1)), o[0],
-                        1'($urandom), u, l);
           end
         end
       end
@@ -239,6 +246,7 @@ module tb_route_compute;
       sr_coords_t d;
       usable_t u;
       alive_t l;
+      sr_port_t a;
       bit near;
       e = '0;
       n = '0;
@@ -257,7 +265,8 @@ module tb_route_compute;
         u = u | usable_t'({$urandom, $urandom});
         l = l | 8'($urandom);
       end
-      check_one(dims, n, e, sr_port_t'($urandom_range(2 * dims)), 1'($urandom), d,
+      a = sr_port_t'($urandom_range(2 * dims));
+      check_one(dims, n, e, a, a != PortLocal && 1'($urandom), 1'($urandom), d,
                 2'($urandom_range(dims - 2)), sr_net_e'($urandom_range(1)), 1'($urandom),
                 1'($urandom), u, l);
     end
@@ -299,7 +308,8 @@ module tb_route_compute;
       for (int s = 0; s < 2; s++) begin
         sr_route_t r;
         bit offered;
-        r = mesh.route_at(hop_node, ref_dim_port(0, 1'b1), 1'b0, target, 2'd0, NetInc, o[0], s[0]);
+        r = mesh.route_at(hop_node, ref_dim_port(0, 1'b1), 1'b0, 1'b0, target, 2'd0, NetInc, o[0],
+                          s[0]);
         offered = 0;
         for (int i = 0; i < 2; i++)
           if (r.cand_valid[i] && r.cand_port[i] == into_target) offered = 1;
@@ -307,8 +317,8 @@ module tb_route_compute;
         if (r.sink || !offered)
           fail($sformatf("model route for (2,0,0) does not offer y+ into D (ordered %0d suspect %0d)",
                          o, s));
-        check_one(3, hop_node, mesh.extent, ref_dim_port(0, 1'b1), 1'b0, target, 2'd0, NetInc,
-                  o[0], s[0], hop_usable, hop_alive);
+        check_one(3, hop_node, mesh.extent, ref_dim_port(0, 1'b1), 1'b0, 1'b0, target, 2'd0,
+                  NetInc, o[0], s[0], hop_usable, hop_alive);
       end
     end
 
@@ -345,6 +355,7 @@ module tb_route_compute;
       node[b] = '0;
       extent[b] = '0;
       arrive[b] = '0;
+      arrive_vc[b] = 1'b0;
       fresh[b] = 1'b1;
       dst[b] = '0;
       plane[b] = '0;

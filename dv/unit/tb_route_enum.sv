@@ -6,6 +6,7 @@ module tb_route_enum;
   string mode;
   string report_dir;
   bit allow_face_case;
+  bit reroutes;
   int unsigned num_dims;
   int unsigned route_budget;
   sr_coords_t extent;
@@ -27,6 +28,8 @@ module tb_route_enum;
   int unsigned cycles;
   int unsigned most_edges;
   int unsigned transition_cycles;
+  longint unsigned reroute_states;
+  longint unsigned reroutes_changed;
 
   // Fault-free reachable packet states per destination
   sr_coords_t clean_node[][$];
@@ -79,6 +82,8 @@ module tb_route_enum;
     worst_extra = 0;
     cycles = 0;
     most_edges = 0;
+    reroute_states = 0;
+    reroutes_changed = 0;
   endtask
 
   // The last plane has no escape in the top hd row, so a packet whose source
@@ -196,6 +201,7 @@ module tb_route_enum;
       end
     end
     mesh.cdg_on = 0;
+    if (reroutes) add_reroute_edges();
     faults++;
     if (mesh.cdg_edges() > int'(most_edges)) most_edges = mesh.cdg_edges();
     mesh.cdg_cycle(cycle);
@@ -209,6 +215,25 @@ module tb_route_enum;
       faults_hit++;
       $fdisplay(file, "%s: %0d pairs", name, lines.size());
       foreach (lines[i]) $fdisplay(file, "%s", lines[i]);
+    end
+  endtask
+
+  // Re-routes under the labels of the fault set, from every packet state
+  // reachable for each destination
+  task automatic add_reroute_edges();
+    sr_coords_t no_node[$];
+    sr_port_t no_port[$];
+    bit no_vc[$];
+    sr_route_t no_route[$];
+    for (int unsigned d = 0; d < mesh.num_nodes; d++) begin
+      int unsigned states;
+      int unsigned changed;
+      if (mesh.faulty[d]) continue;
+      mesh.cdg_closure(mesh.coords(d), 1'b0, 1'b1, no_node, no_port, no_vc, no_route, states,
+                       changed);
+      count_routes(states);
+      reroute_states += states;
+      reroutes_changed += changed;
     end
   endtask
 
@@ -226,6 +251,14 @@ module tb_route_enum;
     $display("MEASURE %s_%0dd_worst_extra_hops %0d hops target none", group, num_dims, worst_extra);
     $display("MEASURE %s_%0dd_cdg_cycles %0d sets target none", group, num_dims, cycles);
     $display("MEASURE %s_%0dd_most_dependencies %0d edges target none", group, num_dims, most_edges);
+    if (reroutes) begin
+      $display("%s: %0d packet states with re-routes, %0d re-routes change the route", group,
+               reroute_states, reroutes_changed);
+      $display("MEASURE %s_%0dd_reroute_states %0d states target none", group, num_dims,
+               reroute_states);
+      $display("MEASURE %s_%0dd_reroutes_changed %0d states target none", group, num_dims,
+               reroutes_changed);
+    end
   endtask
 
   // SINGLE FAULTS
@@ -250,6 +283,7 @@ module tb_route_enum;
     report_totals("single_link", "links");
     if (faults == 0) fail("no link fault was enumerated");
     if (pairs != 0) fail($sformatf("%0d pairs fail under single link faults", pairs));
+    if (reroutes && reroute_states == 0) fail("no re-route was made under single link faults");
     if (cycles != 0) fail($sformatf("%0d single link faults give a dependency cycle", cycles));
   endtask
 
@@ -267,6 +301,7 @@ module tb_route_enum;
     report_totals("single_node", "nodes");
     if (faults == 0) fail("no node fault was enumerated");
     if (pairs != 0) fail($sformatf("%0d pairs fail under single node faults", pairs));
+    if (reroutes && reroute_states == 0) fail("no re-route was made under single node faults");
     if (cycles != 0) fail($sformatf("%0d single node faults give a dependency cycle", cycles));
   endtask
 
@@ -295,8 +330,10 @@ module tb_route_enum;
   // or from the failed node, keeps the route it carries without the candidates
   // whose port is down or whose next-hop route under the new labels is a
   // failure. When none is left it is re-routed as the specification says, with
-  // its arrival port, plane, network and suspect flag, and the new labels. The
-  // dependency graph holds the new routing function and these packets' paths.
+  // its arrival port and VC, plane and network, suspect cleared because its
+  // epoch is older, and the new labels. The dependency graph holds the new
+  // routing function and these packets' paths, and with re-routes also every
+  // re-route under the new labels on the way.
   task automatic transition_fault_set(int file, string name, sr_coords_t fault_node,
                                       sr_port_t fault_port, output int unsigned states,
                                       output int unsigned lost, output int unsigned on_face);
@@ -321,6 +358,10 @@ module tb_route_enum;
     end
     for (int unsigned d = 0; d < mesh.num_nodes; d++) begin
       sr_coords_t dst;
+      sr_coords_t seed_node[$];
+      sr_port_t seed_arrive[$];
+      bit seed_vc[$];
+      sr_route_t seed_route[$];
       if (mesh.faulty[d]) continue;
       dst = mesh.coords(d);
       foreach (clean_node[d][i]) begin
@@ -328,9 +369,11 @@ module tb_route_enum;
         sr_port_t arrive;
         sr_route_t route;
         sr_route_t kept;
+        bit arrive_vc;
         int count;
         node = clean_node[d][i];
         arrive = clean_arrive[d][i];
+        arrive_vc = clean_channel[d][i] >= 0 && clean_channel[d][i] % 2 == 1;
         route = clean_route[d][i];
         if (mesh.faulty[mesh.node_index(node)]) continue;
         if (arrive != PortLocal && !mesh.port_alive(node, arrive)) continue;
@@ -344,16 +387,22 @@ module tb_route_enum;
           sr_route_t next_route;
           port = route.cand_port[c];
           if (!route.cand_valid[c] || !mesh.port_alive(node, port)) continue;
-          next_route = mesh.route_at(mesh.neighbor(node, port), ref_reverse(port), 1'b0, dst,
+          next_route = mesh.route_at(mesh.neighbor(node, port), ref_reverse(port),
+                                     ref_vc(num_dims, route.plane, route.net, port), 1'b0, dst,
                                      route.plane, route.net, 1'b0, route.suspect);
           if (next_route.sink) continue;
           kept.cand_port[count] = port;
           kept.cand_valid[count] = 1'b1;
           count++;
         end
+        // The head's epoch is older than the new one, so suspect is cleared
         if (count == 0)
-          kept = mesh.route_at(node, arrive, arrive == PortLocal, dst, route.plane, route.net,
-                               1'b0, route.suspect);
+          kept = mesh.route_at(node, arrive, arrive_vc, arrive == PortLocal, dst, route.plane,
+                               route.net, 1'b0, 1'b0);
+        seed_node.push_back(node);
+        seed_arrive.push_back(arrive);
+        seed_vc.push_back(arrive_vc);
+        seed_route.push_back(kept);
         flags = mesh.walk_from(node, kept, clean_channel[d][i], dst, 1'b0, walk);
         count_routes(walk.routes);
         checks++;
@@ -367,6 +416,15 @@ module tb_route_enum;
                     port_text(route.cand_port[0]),
                     route.cand_valid[1] ? port_text(route.cand_port[1]) : "-",
                     $sformatf(" to %s%s", coord_text(dst, num_dims), flag_text(flags)));
+      end
+      if (reroutes) begin
+        int unsigned visited;
+        int unsigned changed;
+        mesh.cdg_closure(dst, 1'b0, 1'b1, seed_node, seed_arrive, seed_vc, seed_route, visited,
+                         changed);
+        count_routes(visited);
+        reroute_states += visited;
+        reroutes_changed += changed;
       end
     end
     mesh.cdg_on = 0;
@@ -417,6 +475,8 @@ module tb_route_enum;
     node_hit = 0;
     face_lost = 0;
     transition_cycles = 0;
+    reroute_states = 0;
+    reroutes_changed = 0;
     collect_clean_states();
     for (int unsigned id = 0; id < mesh.num_nodes; id++) begin
       for (int unsigned dim = 0; dim < num_dims; dim++) begin
@@ -467,6 +527,15 @@ module tb_route_enum;
     $display("MEASURE transition_node_%0dd_faults_with_loss %0d nodes target none", num_dims, node_hit);
     $display("MEASURE transition_face_case_%0dd_lost %0d states target none", num_dims, face_lost);
     $display("MEASURE transition_%0dd_cdg_cycles %0d faults target none", num_dims, transition_cycles);
+    if (reroutes) begin
+      $display("transition: %0d packet states with re-routes, %0d re-routes change the route",
+               reroute_states, reroutes_changed);
+      $display("MEASURE transition_%0dd_reroute_states %0d states target none", num_dims,
+               reroute_states);
+      $display("MEASURE transition_%0dd_reroutes_changed %0d states target none", num_dims,
+               reroutes_changed);
+      if (reroute_states == 0) fail("no re-route was made in the transitions");
+    end
     if (link_states == 0 || node_states == 0) fail("no packet state was checked");
     if (transition_cycles != 0)
       fail($sformatf("%0d single faults give a dependency cycle with packets under way",
@@ -613,6 +682,7 @@ module tb_route_enum;
     if (!$value$plusargs("report_dir=%s", report_dir)) report_dir = "build/reports";
     if (!$value$plusargs("route_budget=%d", route_budget)) route_budget = 1_000_000_000;
     allow_face_case = $test$plusargs("allow_face_case");
+    reroutes = $test$plusargs("reroutes");
     checks = 0;
     errors = 0;
     routes = 0;
