@@ -8,6 +8,7 @@ import glob
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -64,6 +65,9 @@ def parse_tests(builds):
 
 def build_one(name, spec, jobs):
     outdir = os.path.join(BUILD, "sim", name)
+    # Verilator's hierarchical mesh build recurses without end when it is
+    # rebuilt over an older output folder, so every build starts from an empty one
+    shutil.rmtree(outdir, ignore_errors=True)
     os.makedirs(outdir, exist_ok=True)
     args = []
     for word in spec["args"]:
@@ -90,7 +94,8 @@ def build_one(name, spec, jobs):
 def run_one(test):
     binary = os.path.join(BUILD, "sim", test["build"], "sim")
     log = os.path.join(BUILD, "logs", f"{test['name']}.log")
-    command = [binary, f"+test={test['name']}", "+verilator+rand+reset+2"]
+    command = [binary, f"+test={test['name']}", "+verilator+rand+reset+2",
+               f"+report_dir={os.path.join(BUILD, 'reports')}"]
     command += test["plusargs"]
     if COVERAGE:
         data = os.path.join(BUILD, "coverage", f"{test['name']}.dat")
