@@ -83,7 +83,6 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Single-link faults leave 2,144 source and destination pairs in 3D and 3,348 in 4D that reach a routing failure, mostly for destinations next to the dead link on a mesh face, and the z links of the top y row in 3D (`route_enum_3d`, `route_enum_4d`). These packets are sunk and reported, so the link-down tests accept them as routing failures, which the requirement does not.
 - After a short link bounce a head decoded while the link was down can still carry a route for the neighbor computed without that neighbor's word, and a healthy packet is sunk (`link_flap_skewed`). The last word received is used while no word of the route epoch is kept, and it can show labels that are not yet stable (design review E10).
-- A neighbor of a router reset alone cut a worm on the link to it without a cut record (`router_reset_alone_3d`). `router_reset_alone_4d` has not yet been seen passing.
 - After a link drop the output port sends nothing until every unconfirmed record of the drop has been taken, up to about 290 cycles in 3D, and a waiting head whose first choice is that port does not move to its other candidate meanwhile (design review E14).
 - An input port keeps four cut records of unsent tails. Several of its output ports falling within a few cycles can fill it, which an assertion flags in simulation and the specification does not settle (design review E12).
 - Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
