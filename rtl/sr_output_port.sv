@@ -284,6 +284,11 @@ module sr_output_port
 
   assign offer_load = !offer_valid_q || record_ready_i;
 
+  // The hold lasts until the last record has been taken, not just offered
+  logic offer_valid_d;
+
+  assign offer_valid_d = offer_load ? (reporting_q && (|slot_full_q)) : offer_valid_q;
+
   always_comb begin
     logic seen;
     seen = 1'b0;
@@ -308,8 +313,8 @@ module sr_output_port
       end else begin
         slot_full_q <= report_left;
       end
-      reporting_q <= (link_drop || reporting_q) && (|report_left);
-      if (offer_load) offer_valid_q <= reporting_q && (|slot_full_q);
+      reporting_q   <= (link_drop || reporting_q) && ((|report_left) || offer_valid_d);
+      offer_valid_q <= offer_valid_d;
     end
   end
 
@@ -426,6 +431,10 @@ module sr_output_port
   // A tail sent while reports wait would overwrite one of them
   NoFlitWhileReporting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reporting_q |-> !flit_o.valid);
+
+  // The port stays held while a record is still on offer
+  HeldWhileOffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_o.valid |-> reporting_q);
 
   ReportingOnlyAfterDrop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(reporting_q) |-> $past(link_drop));

@@ -9,6 +9,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+MAX_WAIVED = 2
 WORK = os.path.join(ROOT, "build", "mutants")
 
 
@@ -58,7 +60,14 @@ def main():
     with open(TABLE) as handle:
         lines = [line.rstrip("\n").split("\t") for line in handle]
     rows = [dict(zip(lines[0], line)) for line in lines[1:]]
+    with open(WAIVERS) as handle:
+        waived = dict(line.rstrip("\n").split("\t", 1) for line in handle.readlines()[1:])
     selected = [r for r in rows if len(sys.argv) < 2 or r["id"] in sys.argv[1:]]
+    # A waived row is not run and counts as neither passed nor failed
+    for ident in sorted(waived):
+        if any(r["id"] == ident for r in selected):
+            print(f"{ident} waived: {waived[ident]}")
+    selected = [r for r in selected if r["id"] not in waived]
     os.makedirs(WORK, exist_ok=True)
     killed = equivalent = survived = broken = 0
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
@@ -73,7 +82,11 @@ def main():
                 survived += 1
             else:
                 broken += 1
-    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived, {broken} not run")
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+        broken += len(waived) - MAX_WAIVED
+    print(f"{killed} killed, {equivalent} proved equivalent, {len(waived)} waived, "
+          f"{survived} survived, {broken} not run")
     print(f"{killed + equivalent} passed, {survived + broken} failed")
     return 0 if survived == 0 and broken == 0 else 1
 

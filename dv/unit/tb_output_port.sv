@@ -273,6 +273,11 @@ module tb_output_port
     return share < 2 * (PoolSlots - pool_in_use(o));
   endfunction
 
+  // Unconfirmed records of a link drop not yet taken, which hold the port
+  function automatic bit records_waiting(int o);
+    return (o != 0) && expected_records[o].size() > 0;
+  endfunction
+
   function automatic void clear_sender(int o);
     for (int v = 0; v < vc_count; v++) begin
       outstanding[o][v] = 0;
@@ -357,13 +362,34 @@ module tb_output_port
     check(seen.valid, $sformatf("%s: flit granted in the last cycle missing on the pins", vc_text(o, pin_flit[o].vc)));
     check(seen == pin_flit[o], $sformatf("%s: flit on the pins differs: expected %h, seen %h", vc_text(o, pin_flit[o].vc),
                                          pin_flit[o], seen));
-    if (!link_up[o]) return;
+    if (!link_up[o]) begin
+      unsent(o);
+      return;
+    end
 
     // Sent
     sent_count[o][seen.vc]++;
     if (seen.head) pin_packet[o].head_sent = 1'b1;
     if (seen.tail) tail_history[o].push_back('{cycle: cycle, record: pin_packet[o].unconfirmed});
     if (far_is_up(o, cycle)) flit_wire[o].push_back('{sent: cycle, arrive: cycle + latency, flit: seen});
+  endtask
+
+  // A head caught unsent leaves its packet whole for a new allocation. A packet still
+  // being read is rewound when its VC sees the port down, so only one whose every flit
+  // was read, a single-flit packet included, goes back here. An unsent tail after a
+  // sent head is a cut.
+  task automatic unsent(int o);
+    Packet pkt;
+    int    v;
+    pkt = pin_packet[o];
+    v = pkt.vc;
+    if (pin_flit[o].head && active[o][v] != pkt) begin
+      pkt.granted = 0;
+      pending[o][v].push_front(pkt);
+      rewinds++;
+    end else if (pin_flit[o].tail && !pin_flit[o].head && pkt.head_sent) begin
+      cuts++;
+    end
   endtask
 
   // SENDER LINK AND CREDITS
@@ -411,6 +437,8 @@ module tb_output_port
 
   task automatic check_port(int o, bit skip);
     bit held_before[NumVcs];
+    bit waiting;
+    bit taking_last;
     for (int v = 0; v < vc_count; v++) held_before[v] = held[o][v];
 
     // Allocations of this cycle
@@ -422,11 +450,20 @@ module tb_output_port
       end
 
     // A VC is never offered while held. A port may hold its VCs back while its link is down.
+    // While unconfirmed records of a link drop wait, the port offers no VC at all. In the
+    // cycle the last of them is taken an offer is allowed, since its allocation lands later.
+    waiting = records_waiting(o);
+    taking_last = waiting && expected_records[o].size() == 1 && record[o].valid && record_ready[o];
     if (!skip)
       for (int v = 0; v < vc_count; v++) begin
         bit want;
         want = vc_exists(o, v) && !held_before[v] && !alloc[o][v];
-        if (o == 0 || (link_up[o] && near_up_q[o]))
+        if (waiting && !taking_last)
+          check(!ovc_free[o][v], $sformatf("%s: ovc_free_o high while %0d unconfirmed records wait", vc_text(o, v),
+                                           expected_records[o].size()));
+        else if (waiting)
+          check(!ovc_free[o][v] || want, $sformatf("%s: ovc_free_o high while held", vc_text(o, v)));
+        else if (o == 0 || (link_up[o] && near_up_q[o]))
           check(ovc_free[o][v] == want, $sformatf("%s: ovc_free_o %0d, expected %0d (held %0d, allocated now %0d)",
                                                   vc_text(o, v), ovc_free[o][v], want, held_before[v], alloc[o][v]));
         else
@@ -477,7 +514,7 @@ module tb_output_port
       if (ovc_credit[o][v] && !want)
         fail($sformatf("%s: ovc_credit_o high where the credit rule allows no flit (out %0d, pool %0d, init %0d pool init %0d, link %0d)",
                        vc_text(o, v), outstanding[o][v], pool_in_use(o), vc_ready[o][v], pool_ready[o], link_up[o]));
-      if (!ovc_credit[o][v] && want && vc_ready_at[o][v] != cycle && pool_ready_at[o] != cycle)
+      if (!ovc_credit[o][v] && want && !waiting && vc_ready_at[o][v] != cycle && pool_ready_at[o] != cycle)
         check_soft(1'b0, "credit withheld", $sformatf("%s: ovc_credit_o low where the credit rule allows a flit (out %0d, pool %0d)",
                                                       vc_text(o, v), outstanding[o][v], pool_in_use(o)));
       else checks++;
@@ -904,7 +941,8 @@ module tb_output_port
                      credit_in[o].valid, credit_in[o].vc, credit_in[o].init);
     for (int v = 0; v < vc_count; v++)
       line = {line, $sformatf(" | v%0d held %0d out %0d init %0d", v, held[o][v], outstanding[o][v], vc_ready[o][v])};
-    line = {line, $sformatf(" pool %0d", pool_ready[o])};
+    line = {line, $sformatf(" pool %0d | rec %0d rdy %0d due %0d", pool_ready[o], record[o].valid, record_ready[o],
+                            expected_records[o].size())};
     if (o == 0)
       for (int c = 0; c < class_count; c++)
         line = {line, $sformatf(" | ej%0d v%0d r%0d q%0d", c, eject_valid[c], eject_ready[c], eject_q[c].size())};
