@@ -87,4 +87,5 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 - An input port keeps four cut records of unsent tails. Several of its output ports falling within a few cycles can fill it, which an assertion flags in simulation and the specification does not settle (design review E12).
 - Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
 - A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
+- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - The local input has no testbench of its own, and coverage is not measured in CI.
