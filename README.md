@@ -68,13 +68,13 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 2 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_interior`, `_corner`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.577 and 0.574 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only, before the label engine, the reconfiguration controller and the link-down logic: worst setup slack +188 ps at the slow corner, hold +1 ps at the fast corner, 239,856 cells | `make synth` |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +160 ps at the slow corner, hold +1 ps at the fast corner, 376,863 cells | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). The proofs and their sizes are in `doc/verification.rst`.
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing, and `make synth` has not been run on this version. Layout (`make pnr`) is not set up.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. `make synth` was run on this version before the last change to the output port, which holds the port one cycle longer after a link drop. An earlier run, with 44 history entries per output port searched in one cycle, missed setup by 205 ps on the path from `link_up_i` into that history. Layout (`make pnr`) is not set up.
 
 ## Known issues
 
