@@ -68,13 +68,13 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 2 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_interior`, `_corner`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.577 and 0.574 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only, before the label engine, the reconfiguration controller and the link-down logic: worst setup slack +188 ps at the slow corner, hold +1 ps at the fast corner, 239,856 cells | `make synth` |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +160 ps at the slow corner, hold +1 ps at the fast corner, 376,863 cells | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). The proofs and their sizes are in `doc/verification.rst`.
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing, and `make synth` has not been run on this version. Layout (`make pnr`) is not set up.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. `make synth` was run on this version before the last change to the output port, which holds the port one cycle longer after a link drop. An earlier run, with 44 history entries per output port searched in one cycle, missed setup by 205 ps on the path from `link_up_i` into that history. Layout (`make pnr`) is not set up.
 
 ## Known issues
 
@@ -83,9 +83,9 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 - A packet already under way when a single link fails is lost in the face case of the specification, where it sits in the last plane on the far ld face, reached by an ld+ hop, with its destination across the failed hd link. The model's enumeration loses 16 packet states in 3D and 27 in 4D (`route_enum_3d_transition`, `route_enum_4d_transition`). Such a packet is sunk and reported, which the requirement does not allow.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - After a short link bounce a head decoded while the link was down can still carry a route for the neighbor computed without that neighbor's word, and a healthy packet is sunk (`link_flap_skewed`). The last word received is used while no word of the route epoch is kept, and it can show labels that are not yet stable (design review E10).
-- A neighbor of a router reset alone cut a worm on the link to it without a cut record (`router_reset_alone_3d`). `router_reset_alone_4d` has not yet been seen passing.
 - After a link drop the output port sends nothing until every unconfirmed record of the drop has been taken, up to about 290 cycles in 3D, and a waiting head whose first choice is that port does not move to its other candidate meanwhile (design review E14).
 - An input port keeps four cut records of unsent tails. Several of its output ports falling within a few cycles can fill it, which an assertion flags in simulation and the specification does not settle (design review E12).
 - Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
 - A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
+- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - The local input has no testbench of its own, and coverage is not measured in CI.
