@@ -64,8 +64,8 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
 | accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.462 (seed 21) and 0.448 (seed 22) of the bound, at an offered load of 0.50 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
 | the same with three faulty nodes | at least 0.45 | peak 0.300 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
-| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 331, 348 and 356 cycles for interior, edge and corner links in 3D, 264 and 435 for interior and corner links in 4D, 240 to 335 cycles in the other fault tests | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests) |
-| packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 2 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_interior`, `_corner`) |
+| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 331, 348 and 356 cycles for interior, edge and corner links in 3D, 264, 301 and 435 in 4D, 206 to 511 cycles in the other fault tests, 223 to 363 cycles after one router's reset | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests, `router_reset_alone_*`) |
+| packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 1 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.577 and 0.574 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +160 ps at the slow corner, hold +1 ps at the fast corner, 376,863 cells | `make synth` |
