@@ -48,8 +48,10 @@ test                              purpose
 ``route_enum_*_links_at_node``    two dead links at one node, counted in the same way
 ``route_enum_*_plane_sets``       two or three dead links in one plane, counted in the same way
 ``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
+``ip*_reroute_suspect_seed*``     heads with ``suspect`` set are re-routed under a newer epoch, either after waiting with every candidate port down while the router labels or at decode with an older epoch, and must carry the model's route with ``suspect`` cleared
 ``out*``                          output ports: random traffic, reset in mid-traffic, single-VC and multi-VC rates, blocked VCs, cuts and unconfirmed records at link drops, a short link
 ``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
+``alloc*_turnback_seed*``         heads on the last plane's hd+ and ld+ inputs and on the local input leave by their own port, against other heads for the same ports (no other input asks for its own port, because the allocators do not accept such a request)
 ``regs_3d_map``, ``regs_4d_map``  every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
 ``regs_*_events_seed*``           each meeting case of the register map, interrupt enables, ``ERRORS`` per port, node removal
 ``regs_*_random_seed*``           random transfers with controller events forced into the same and neighboring cycles

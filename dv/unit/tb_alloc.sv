@@ -8,6 +8,13 @@ module tb_alloc
   localparam sr_cfg_t Cfg = (NumDims == 4) ? SrCfg4d : SrCfg3d;
   localparam int unsigned NumPorts = 2 * NumDims + 1;
 
+  // The last plane is (z, y) in 3D and (w, z) in 4D. Only its hd+ return and its
+  // ld+ deroute at the ld = 0 face leave a network input by the arrival port.
+  localparam int unsigned LastLd = NumDims - 1;
+  localparam int unsigned LastHd = NumDims - 2;
+  localparam sr_port_t ReturnPort = sr_port_t'(1 + 2 * LastHd);
+  localparam sr_port_t DeroutePort = sr_port_t'(1 + 2 * LastLd);
+
   // DUT SIGNALS
 
   logic clk_i = 1'b0;
@@ -108,6 +115,10 @@ module tb_alloc
   int unsigned max_length;
   int unsigned two_cand_pct;
   int unsigned equal_pct;
+  int unsigned turnback_pct;   // new heads on a turn-back input that may leave by their own port
+  int unsigned hot_pct;        // other heads sent to the turn-back ports
+  int unsigned turnback_va[NumPorts];  // VC grants back to the arrival port, per input port
+  int unsigned turnback_sa[NumPorts];
   longint      end_cycle;
   int unsigned va_grants;
   int unsigned sa_grants;
@@ -147,6 +158,13 @@ module tb_alloc
 
   function automatic string ivc_text(int p, int v);
     return $sformatf("input port %0d vc %0d", p, v);
+  endfunction
+
+  // Input ports whose heads may leave by the port they arrived on. The local
+  // port ejects a packet injected for its own node. The allocators take no
+  // other request for the arrival port, so none is offered.
+  function automatic bit turns_back(int p);
+    return p == int'(PortLocal) || p == int'(ReturnPort) || p == int'(DeroutePort);
   endfunction
 
   function automatic logic [AgeWidth-1:0] random_age();
@@ -197,6 +215,16 @@ module tb_alloc
     b = ports[1];
     cands = chance(two_cand_pct) ? 2 : 1;
     equal = (cands == 2) && chance(equal_pct);
+
+    // Turn back on either candidate
+    if (turns_back(p) && chance(turnback_pct)) begin
+      if (cands == 2 && chance(50)) b = sr_port_t'(p);
+      else a = sr_port_t'(p);
+    end else if (chance(hot_pct)) begin
+      sr_port_t hot;
+      hot = chance(50) ? ReturnPort : DeroutePort;
+      if (int'(hot) != p && hot != b) a = hot;
+    end
     start_packet(p, v, urange(1, max_length), cands, a, random_out_vc(v, a), b, random_out_vc(v, b),
                  equal, 1'(urange(0, 1)), random_age(), 0);
   endfunction
@@ -250,6 +278,7 @@ module tb_alloc
           c = va_grant[p][v].cand;
           port = r.cand_port[c];
           vc = r.cand_vc[c];
+          if (int'(port) == p) turnback_va[p]++;
           check(last.win[p][v].port == port, $sformatf("%s: win port %0d, granted candidate port %0d",
                                                       ivc_text(p, v), last.win[p][v].port, port));
           check(last.free_[port][vc], $sformatf("%s: granted output port %0d vc %0d that was not free", ivc_text(p, v), port, vc));
@@ -382,6 +411,7 @@ module tb_alloc
       check(xbar_sel[r.port].valid && xbar_sel[r.port].in_port == sr_port_t'(p) && xbar_sel[r.port].vc == r.vc,
             $sformatf("%s: crossbar select of port %0d does not match the grant", ivc_text(p, v), r.port));
       check(last.credit[r.port][r.vc], $sformatf("%s: switch grant to port %0d vc %0d without a credit", ivc_text(p, v), r.port, r.vc));
+      if (int'(r.port) == p) turnback_sa[p]++;
       if (r.spec) begin
         spec_kept++;
         check(last.free_[r.port][r.vc], $sformatf("%s: speculative grant to a held output VC", ivc_text(p, v)));
@@ -724,6 +754,8 @@ module tb_alloc
     max_length = urange(1, 10);
     two_cand_pct = 60;
     equal_pct = 40;
+    turnback_pct = 10;
+    hot_pct = 0;
     end_cycle = 8000;
     reset_at = 0;
     port_body = -1;
@@ -747,6 +779,11 @@ module tb_alloc
         arrive_pct = 0;
         return_pct = 100;
       end
+      "turnback": begin
+        new_pct = urange(20, 50);
+        turnback_pct = 60;
+        hot_pct = 50;
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     for (int o = 0; o < NumPorts; o++)
@@ -754,8 +791,8 @@ module tb_alloc
         depth[o][w] = (o == 0) ? Cfg.EjectDepth : urange(1, 8);
         if (scenario == "saturated" || scenario == "fair" || scenario == "spec_eligible") depth[o][w] = 30;
       end
-    $display("%s: scenario %s new %0d%% arrive %0d%% return %0d%% max length %0d",
-             test_name, scenario, new_pct, arrive_pct, return_pct, max_length);
+    $display("%s: scenario %s new %0d%% arrive %0d%% return %0d%% max length %0d turn back %0d%%",
+             test_name, scenario, new_pct, arrive_pct, return_pct, max_length, turnback_pct);
   endtask
 
   task automatic clear_models();
@@ -823,6 +860,8 @@ module tb_alloc
     port_free = -1;
     spec_alone = 0;
     spec_contested = '{0, 0};
+    turnback_va = '{default: 0};
+    turnback_sa = '{default: 0};
 
     @(negedge clk_i);
     apply_reset(urange(2, 5));
@@ -866,6 +905,13 @@ module tb_alloc
                  spec_kept);
         check(va_grants > 50 && sa_grants > 200, "too few grants for a meaningful run");
         if (scenario == "random" || scenario == "busy") check(spec_kept > 20, "too few speculative grants kept");
+        foreach (turnback_va[p]) if (turns_back(p)) begin
+          int unsigned least;
+          least = (scenario == "turnback") ? 100 : (scenario == "random" || scenario == "busy") ? 5 : 0;
+          $display("%s: input port %0d: %0d VC grants and %0d switch grants back to the arrival port", test_name, p,
+                   turnback_va[p], turnback_sa[p]);
+          check(turnback_va[p] >= least, $sformatf("input port %0d: too few VC grants back to the arrival port", p));
+        end
         if (scenario == "saturated") begin
           $display("%s: saturated-head rounds %0d, body requests %0d, won %0d", test_name, rounds, body_requests, body_wins);
           check(rounds >= 5 && body_requests > 100, "too few saturated-head rounds");

@@ -30,11 +30,13 @@ module tb_input_port
   sr_sb_word_t        [NumNetPorts-1:0]  neighbor_word;
   logic               [   NumPorts-1:0]  port_up;
   sr_epoch_t                             epoch;
+  sr_epoch_state_t                       epoch_state;
   sr_va_req_t         [     NumVcs-1:0]  va_req;
   sr_va_grant_t       [     NumVcs-1:0]  va_grant;
   sr_sa_req_t         [     NumVcs-1:0]  sa_req;
   sr_st_grant_t                          st_grant;
   sr_flit_t                              st_flit;
+  logic               [     NumVcs-1:0]  drain;
 
   always #5 clk_i = ~clk_i;
 
@@ -51,10 +53,10 @@ module tb_input_port
       .link_up_i      (link_up),
       .flit_i         (flit_in),
       .credit_o       (credit_out),
-      .own_word_i     ('{epoch: epoch, usable: own_usable, alive: own_alive, default: '0}),
+      .own_word_i     ('{epoch: epoch_state.route, usable: own_usable, alive: own_alive, default: '0}),
       .neighbor_word_i(neighbor_word),
       .port_up_i      (port_up),
-      .epoch_i        ('{phase: EpochIdle, active: epoch, target: epoch, route: epoch}),
+      .epoch_i        (epoch_state),
       .ovc_free_i     ('1),
       .ovc_credit_i   ('1),
       .va_req_o       (va_req),
@@ -62,7 +64,7 @@ module tb_input_port
       .sa_req_o       (sa_req),
       .st_grant_i     (st_grant),
       .st_flit_o      (st_flit),
-      .drain_o        (),
+      .drain_o        (drain),
       .empty_o        (),
       .record_o       (),
       .record_ready_i (1'b1)
@@ -74,6 +76,9 @@ module tb_input_port
     int unsigned        id;
     logic [VcWidth-1:0] in_vc;
     sr_header_t         header;
+    sr_route_t          route;            // route at this router, after a re-route when one is due
+    sr_epoch_t          forward_epoch;    // epoch the forwarded head carries
+    bit                 reroute;          // re-routed here under a newer epoch than its own
     sr_flit_t           flits[$];
     bit                 sink;
     int unsigned        sent;
@@ -112,6 +117,23 @@ module tb_input_port
   int unsigned flaps_left;
   int unsigned link_wait;
   int unsigned stall_vc;
+
+  // RE-ROUTE ROUNDS
+
+  // One head per round, carrying suspect. A waiting head has every candidate
+  // port down while the router labels a newer epoch, and a decode head
+  // arrives with an epoch older than the active one.
+  typedef enum int {RoundWait, RoundDecode} round_kind_e;
+
+  round_kind_e                round_kind;
+  Packet                      round_packet;
+  longint                     switch_at;           // first draining cycle of a wait round, or the earliest
+  logic [MaxSubnets-1:0][3:0] next_usable;
+  logic [MaxNetPorts-1:0]     next_alive;
+  int unsigned                rounds_wait;
+  int unsigned                rounds_decode;
+  int unsigned                rounds_stale_differs;  // a kept suspect gives another route
+  int unsigned                rounds_stale_fails;    // and that route is a failure
 
   // SENDER STATE
 
@@ -206,17 +228,18 @@ module tb_input_port
 
   function automatic logic [VcWidth-1:0] cand_out_vc(Packet pkt, int i);
     sr_port_t port;
-    port = pkt.header.route.cand_port[i];
+    port = pkt.route.cand_port[i];
     if (port == PortLocal) return {pkt.header.msg_class, 1'b0};
-    return {pkt.header.msg_class, ref_vc(NumDims, pkt.header.route.plane, pkt.header.route.net, port)};
+    return {pkt.header.msg_class, ref_vc(NumDims, pkt.route.plane, pkt.route.net, port)};
   endfunction
 
-  function automatic sr_route_t next_route(Packet pkt, sr_port_t port);
+  // Route at the neighbor on port, where the head arrives on the link VC it leaves on here
+  function automatic sr_route_t next_route(Packet pkt, sr_port_t port, logic [VcWidth-1:0] link_vc);
     sr_header_t h;
     h = pkt.header;
     return ref_route(NumDims, ref_step(node, port), extent, ref_reverse(port), 1'b0, h.dst,
-                     h.route.plane, h.route.net, h.ordered, h.route.suspect, neighbor_word[port-1].usable,
-                     neighbor_word[port-1].alive);
+                     pkt.route.plane, pkt.route.net, h.ordered, pkt.route.suspect, neighbor_word[port-1].usable,
+                     neighbor_word[port-1].alive, int'(link_vc[0]));
   endfunction
 
   function automatic bit held(sr_port_t port, logic [VcWidth-1:0] vc);
@@ -310,7 +333,8 @@ module tb_input_port
       if (want_vc < 0 || int'(pkt.in_vc) == want_vc) break;
     end
 
-    case (urange(0, 9))
+    // Re-route rounds want a destination next to the router, where a kept suspect fails
+    case ((scenario == "reroute_suspect") ? (chance(60) ? 2 : 9) : urange(0, 9))
       0, 1: h.dst = node;
       2, 3: begin
         sr_port_t q = sr_port_t'(urange(1, NumNetPorts));
@@ -321,13 +345,13 @@ module tb_input_port
     if (h.dst == upstream) h.dst = node;
     h.src = random_coords();
     h.ordered = chance(20);
-    // A head older than the active epoch is re-routed, which this bench does not model, so
-    // heads carry the router's epoch or one up to seven newer
+    // A head older than the active epoch is re-routed, which only the re-route rounds
+    // model, so heads carry the router's epoch or one up to seven newer
     h.epoch = epoch + sr_epoch_t'($urandom_range(0, 7));
     h.age = chance(20) ? AgeMax : 4'(urange(0, 6));
     h.tag = 16'($urandom);
-    h.route = ref_route(NumDims, node, extent, InPort, 1'b0, h.dst, plane, net, h.ordered, chance(10),
-                        own_usable, own_alive);
+    h.route = ref_route(NumDims, node, extent, InPort, 1'b0, h.dst, plane, net, h.ordered,
+                        scenario == "reroute_suspect" || chance(10), own_usable, own_alive, int'(pkt.in_vc[0]));
     if (chance(sink_pct)) begin
       h.route.cand_valid = '0;
       h.route.cand_port = '0;
@@ -335,6 +359,8 @@ module tb_input_port
       h.route.sink = 1'b1;
     end
     pkt.header = h;
+    pkt.route = h.route;
+    pkt.forward_epoch = epoch;
     pkt.sink = h.route.sink;
     pkt.id = generated++;
 
@@ -392,12 +418,18 @@ module tb_input_port
         for (int n = 0; n < int'(NumNetPorts); n++) neighbor_word[q-1].alive[n] = chance(90);
       end
     end
-    own_usable = '0;
-    own_alive = '0;
+    random_own_word(own_usable, own_alive);
+    epoch_state = '{phase: EpochIdle, active: epoch, target: epoch, route: epoch};
+  endfunction
+
+  function automatic void random_own_word(output logic [MaxSubnets-1:0][3:0] usable,
+                                          output logic [MaxNetPorts-1:0] alive);
+    usable = '0;
+    alive = '0;
     for (int s = 0; s < int'(2 * (NumDims - 1)); s++)
-      for (int b = 0; b < 4; b++) own_usable[s][b] = chance(85);
-    for (int n = 0; n < int'(NumNetPorts); n++) own_alive[n] = chance(90);
-    own_alive[PortIndex-1] = 1'b1;
+      for (int b = 0; b < 4; b++) usable[s][b] = chance(85);
+    for (int n = 0; n < int'(NumNetPorts); n++) alive[n] = chance(90);
+    alive[PortIndex-1] = 1'b1;
   endfunction
 
   function automatic void setup_scenario();
@@ -434,6 +466,16 @@ module tb_input_port
       "link": begin
         link_wait = urange(5, 40);
         flaps_left = 2;
+      end
+      "reroute_suspect": begin
+        packets_total = 120;
+        send_pct = 100;
+        max_length = urange(1, 6);
+        sink_pct = 0;
+        hold_pct = 0;
+        stall_permille = 0;
+        va_pct = 100;
+        sa_pct = 100;
       end
       "timing": begin
         send_pct = 8;
@@ -514,7 +556,7 @@ module tb_input_port
     Packet pkt;
     int    pre;
 
-    if (generated < packets_total && unsent_packets() < 4) begin
+    if (scenario != "reroute_suspect" && generated < packets_total && unsent_packets() < 4) begin
       int want;
       want = -1;
       if (scenario == "queued" && chance(70)) want = int'(stall_vc);
@@ -663,8 +705,8 @@ module tb_input_port
     if (st_index == 0 && pkt.out_port != PortLocal) begin
       seen_h = st_flit.data[HeaderWidth-1:0];
       want_h = pkt.header;
-      want_h.route = next_route(pkt, pkt.out_port);
-      want_h.epoch = epoch;
+      want_h.route = next_route(pkt, pkt.out_port, pkt.out_vc);
+      want_h.epoch = pkt.forward_epoch;
       want_h.age = seen_h.age;
       check(st_flit.data[FlitDataWidth-1:HeaderWidth] == want.data[FlitDataWidth-1:HeaderWidth],
             $sformatf("%s: packet %0d head payload changed", vc_text(v), pkt.id));
@@ -679,7 +721,7 @@ module tb_input_port
         check_soft(diff == '0, kind,
                    $sformatf("%s: packet %0d next-hop route on port %0d: expected %h, seen %h (dst %h plane %0d net %0d ordered %0d)",
                              vc_text(v), pkt.id, pkt.out_port, want_h.route, seen_h.route, pkt.header.dst,
-                             pkt.header.route.plane, pkt.header.route.net, pkt.header.ordered));
+                             pkt.route.plane, pkt.route.net, pkt.header.ordered));
         want_h.route = seen_h.route;
       end
       check(seen_h == want_h, $sformatf("%s: packet %0d header: expected %h, seen %h",
@@ -820,6 +862,17 @@ module tb_input_port
     pick = null;
     predicted = 0;
 
+    // A re-route moves the first VC request by an unstated number of cycles, so
+    // the re-route rounds take every decode from the requests
+    if (scenario == "reroute_suspect") begin
+      for (int v = 0; v < NumVcs; v++)
+        foreach (vc_q[v][i]) if (!vc_q[v][i].sink && !vc_q[v][i].decoded && vc_q[v][i].first_va == cycle) begin
+          vc_q[v][i].decoded = 1;
+          vc_q[v][i].decode_at = t;
+        end
+      return;
+    end
+
     // A VC emptied by sink drops before the stage-2 cycle takes a bypass head
     for (int v = 0; v < NumVcs; v++)
       foreach (vc_q[v][i]) begin
@@ -933,7 +986,7 @@ module tb_input_port
     end
 
     // Speculative request with the first VC request
-    foreach (seen[i]) if (seen[i].header.route.cand_valid != '0)
+    foreach (seen[i]) if (seen[i].route.cand_valid != '0)
       check_soft(sa_req[seen[i].in_vc].valid && sa_req[seen[i].in_vc].spec, "head speculative request late",
                  $sformatf("%s: %s raised its VC request at %0d but no speculative switch request",
                            vc_text(seen[i].in_vc), head_text(seen[i]), cycle));
@@ -1115,17 +1168,21 @@ module tb_input_port
         check_soft(!va_grant[v].valid, "VC request in grant cycle", $sformatf("%s: VC request still raised in the cycle its grant arrives", vc_text(v)));
         pkt = waiting_head(v, 1'b1, why);
         check(pkt != null, $sformatf("%s: VC request with no head at the front (%s)", vc_text(v), why));
+        // Requests seen in the switch cycle were raised while labeling
+        check(!(pkt.reroute && round_kind == RoundWait && (epoch_state.phase == EpochLabeling || cycle == switch_at)),
+              $sformatf("%s: packet %0d raised a VC request while the router labeled and its every candidate port was down",
+                        vc_text(v), pkt.id));
         check(pkt.head_arrive >= 0 && pkt.head_arrive <= cycle - 2,
               $sformatf("%s: VC request for packet %0d whose head reached the pins at %0d", vc_text(v), pkt.id, pkt.head_arrive));
-        check(r.cand_valid == pkt.header.route.cand_valid && r.equal == pkt.header.route.equal,
+        check(r.cand_valid == pkt.route.cand_valid && r.equal == pkt.route.equal,
               $sformatf("%s: packet %0d request valid %b equal %b, route valid %b equal %b", vc_text(v), pkt.id,
-                        r.cand_valid, r.equal, pkt.header.route.cand_valid, pkt.header.route.equal));
-        for (int i = 0; i < 2; i++) if (pkt.header.route.cand_valid[i])
-          check(r.cand_port[i] == pkt.header.route.cand_port[i] && r.cand_vc[i] == cand_out_vc(pkt, i),
+                        r.cand_valid, r.equal, pkt.route.cand_valid, pkt.route.equal));
+        for (int i = 0; i < 2; i++) if (pkt.route.cand_valid[i])
+          check(r.cand_port[i] == pkt.route.cand_port[i] && r.cand_vc[i] == cand_out_vc(pkt, i),
                 $sformatf("%s: packet %0d candidate %0d: expected port %0d vc %0d, seen port %0d vc %0d", vc_text(v),
-                          pkt.id, i, pkt.header.route.cand_port[i], cand_out_vc(pkt, i), r.cand_port[i], r.cand_vc[i]));
+                          pkt.id, i, pkt.route.cand_port[i], cand_out_vc(pkt, i), r.cand_port[i], r.cand_vc[i]));
         if (!r.equal) check(!r.pref, $sformatf("%s: packet %0d prefers candidate 1 without equal", vc_text(v), pkt.id));
-        else check(pkt.header.route.cand_valid[r.pref], $sformatf("%s: packet %0d prefers a missing candidate", vc_text(v), pkt.id));
+        else check(pkt.route.cand_valid[r.pref], $sformatf("%s: packet %0d prefers a missing candidate", vc_text(v), pkt.id));
         max_age = (int'(pkt.header.age) + (cycle - pkt.head_arrive) > AgeMax) ? AgeMax
                 : int'(pkt.header.age) + int'(cycle - pkt.head_arrive);
         check_soft(r.age >= pkt.header.age && r.age <= max_age, "request age out of range",
@@ -1142,8 +1199,8 @@ module tb_input_port
         end
         check(pkt != null && (!pkt.va_done || pkt.va_visible == cycle) && pkt.head_arrive >= 0 && pkt.head_arrive <= cycle - 2,
               $sformatf("%s: speculative switch request with no head waiting at the front", vc_text(v)));
-        check((r.port == pkt.header.route.cand_port[0] && pkt.header.route.cand_valid[0] && r.vc == cand_out_vc(pkt, 0)) ||
-              (pkt.header.route.equal && r.port == pkt.header.route.cand_port[1] && pkt.header.route.cand_valid[1] &&
+        check((r.port == pkt.route.cand_port[0] && pkt.route.cand_valid[0] && r.vc == cand_out_vc(pkt, 0)) ||
+              (pkt.route.equal && r.port == pkt.route.cand_port[1] && pkt.route.cand_valid[1] &&
                r.vc == cand_out_vc(pkt, 1)),
               $sformatf("%s: packet %0d speculative request for port %0d vc %0d is not its preferred candidate",
                         vc_text(v), pkt.id, r.port, r.vc));
@@ -1180,10 +1237,10 @@ module tb_input_port
       va_won_now[v] = 0;
       if (!va_req[v].valid || va_stall_until[v] > cycle || !chance(va_pct)) continue;
       pkt = waiting_head(v, 1'b0, why);
-      free0 = pkt.header.route.cand_valid[0] && !held(pkt.header.route.cand_port[0], cand_out_vc(pkt, 0));
-      free1 = pkt.header.route.cand_valid[1] && !held(pkt.header.route.cand_port[1], cand_out_vc(pkt, 1));
+      free0 = pkt.route.cand_valid[0] && !held(pkt.route.cand_port[0], cand_out_vc(pkt, 0));
+      free1 = pkt.route.cand_valid[1] && !held(pkt.route.cand_port[1], cand_out_vc(pkt, 1));
       pick = -1;
-      if (pkt.header.route.equal) begin
+      if (pkt.route.equal) begin
         if (free0 && free1) pick = urange(0, 1);
         else if (free0) pick = 0;
         else if (free1) pick = 1;
@@ -1193,7 +1250,7 @@ module tb_input_port
       pkt.va_done = 1;
       pkt.va_visible = cycle + 1;
       pkt.cand = pick[0];
-      pkt.out_port = pkt.header.route.cand_port[pick];
+      pkt.out_port = pkt.route.cand_port[pick];
       pkt.out_vc = cand_out_vc(pkt, pick);
       own_hold[pkt.out_port][pkt.out_vc] = v;
       va_grant_next[v] = '{valid: 1'b1, cand: pick[0]};
@@ -1239,6 +1296,107 @@ module tb_input_port
       if (chance(50)) va_stall_until[stall_vc] = cycle + urange(30, 90);
       else sa_stall_until[stall_vc] = cycle + urange(30, 90);
     end
+  endtask
+
+  // RE-ROUTE ROUNDS
+
+  // Route at this router after a re-route: arrival port and VC of the head,
+  // plane and network of the route it carries
+  function automatic sr_route_t reroute_of(Packet pkt, bit suspect, logic [MaxSubnets-1:0][3:0] usable,
+                                           logic [MaxNetPorts-1:0] alive);
+    return ref_route(NumDims, node, extent, InPort, 1'b0, pkt.header.dst, pkt.header.route.plane,
+                     pkt.header.route.net, pkt.header.ordered, suspect, usable, alive, int'(pkt.in_vc[0]));
+  endfunction
+
+  function automatic void start_round();
+    int unsigned base;
+    Packet       pkt;
+    sr_header_t  h;
+    sr_route_t   cleared;
+    sr_route_t   stale;
+
+    base = generated;
+    round_kind = chance(50) ? RoundWait : RoundDecode;
+    random_own_word(own_usable, own_alive);
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      generated = base;
+      pkt = new_packet(-1);
+      h = pkt.header;
+      if (h.route.sink || h.route.cand_valid == '0) continue;
+
+      if (round_kind == RoundWait) begin
+        // Own word of the new epoch, with the candidate ports down
+        if (h.route.cand_port[0] == PortLocal || h.route.cand_port[0] == InPort) continue;
+        if (h.route.cand_valid[1] && h.route.cand_port[1] == InPort) continue;
+        h.epoch = epoch;
+        random_own_word(next_usable, next_alive);
+        for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) begin
+          sr_port_t q = h.route.cand_port[i];
+          next_alive[q-1] = 1'b0;
+          for (int sub = 0; sub < int'(2 * (NumDims - 1)); sub++) begin
+            int b = ref_usable_bit(NumDims, sub / 2, q);
+            if (b >= 0) next_usable[sub][b] = 1'b0;
+          end
+        end
+      end else begin
+        h.epoch = epoch - sr_epoch_t'(urange(1, 7));
+        next_usable = own_usable;
+        next_alive = own_alive;
+      end
+
+      pkt.header = h;
+      pkt.flits[0].data[HeaderWidth-1:0] = h;
+      cleared = reroute_of(pkt, 1'b0, next_usable, next_alive);
+      if (cleared.sink) continue;
+      stale = reroute_of(pkt, 1'b1, next_usable, next_alive);
+
+      pkt.route = cleared;
+      pkt.reroute = 1;
+      pkt.forward_epoch = (round_kind == RoundWait) ? epoch + 1'b1 : epoch;
+      if (stale != cleared) rounds_stale_differs++;
+      if (stale.sink) rounds_stale_fails++;
+      vc_q[pkt.in_vc].push_back(pkt);
+      round_packet = pkt;
+      if (round_kind == RoundWait) begin
+        rounds_wait++;
+        epoch_state = '{phase: EpochLabeling, active: epoch, target: epoch + 1'b1, route: epoch};
+        for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) port_up[h.route.cand_port[i]] = 1'b0;
+        switch_at = cycle + urange(6, 24);
+      end else begin
+        rounds_decode++;
+      end
+      return;
+    end
+    generated = base;
+  endfunction
+
+  // Runs at the start of a cycle, before the inputs are driven
+  task automatic step_round();
+    if (round_packet == null) begin
+      if (generated < packets_total) start_round();
+      return;
+    end
+
+    // Labels stable: route with the new epoch's own word
+    if (round_kind == RoundWait && epoch_state.phase == EpochLabeling && cycle >= switch_at &&
+        round_packet.head_arrive >= 0 && cycle >= round_packet.head_arrive + 4) begin
+      switch_at = cycle;
+      check_soft(drain[round_packet.in_vc], "old-epoch head not counted",
+                 $sformatf("%s: packet %0d of epoch %0d held while labeling epoch %0d, drain bit low", vc_text(round_packet.in_vc),
+                           round_packet.id, round_packet.header.epoch, epoch_state.target));
+      epoch_state.phase = EpochDraining;
+      epoch_state.route = epoch_state.target;
+      own_usable = next_usable;
+      own_alive = next_alive;
+    end
+
+    if (!drained()) return;
+    check_soft(drain == '0, "old-epoch head counted after its re-route",
+               $sformatf("drain bits %b after packet %0d left", drain, round_packet.id));
+    epoch = epoch_state.target;
+    epoch_state = '{phase: EpochIdle, active: epoch, target: epoch, route: epoch};
+    for (int q = 1; q <= int'(NumNetPorts); q++) port_up[q] = ref_port_exists(NumDims, node, extent, sr_port_t'(q));
+    round_packet = null;
   endtask
 
   // RESET AND LINK
@@ -1315,6 +1473,11 @@ module tb_input_port
     flits_sunk = 0;
     generated = 0;
     stall_vc = 0;
+    round_packet = null;
+    rounds_wait = 0;
+    rounds_decode = 0;
+    rounds_stale_differs = 0;
+    rounds_stale_fails = 0;
     up_since = -1;
     link_up = (link_wait == 0);
     va_grant = '0;
@@ -1340,6 +1503,7 @@ module tb_input_port
         end
       end
 
+      if (scenario == "reroute_suspect" && rst_ni && link_up) step_round();
       drive_inputs();
       link_hist.push_back(link_up);
       #1;
@@ -1404,7 +1568,13 @@ module tb_input_port
                    test_name, heads_undecided, heads_behind_sink);
           if (scenario == "full") check(peak_fill >= int'(Cfg.BufDepth) - 4, "the buffer was never nearly full");
           check(flits_read > 0, "no flit was forwarded");
-          check(heads_predicted > 0, "the decode order model predicted no head");
+          if (scenario != "reroute_suspect") check(heads_predicted > 0, "the decode order model predicted no head");
+          else begin
+            $display("%s: %0d heads re-routed after a wait, %0d at decode, %0d where a kept suspect changes the route, %0d where it fails",
+                     test_name, rounds_wait, rounds_decode, rounds_stale_differs, rounds_stale_fails);
+            check(rounds_wait >= 40 && rounds_decode >= 40 && rounds_stale_differs >= 60 && rounds_stale_fails >= 10,
+                  "too few re-route rounds of each kind");
+          end
           if (scenario == "sink") check(flits_sunk > 0, "no flit was sunk");
           if (scenario == "timing") check(bypass_heads > 20, "too few heads found their VC empty");
           finish_test();
