@@ -282,6 +282,6 @@ The top row detour, the face rule, the deroute turn at the ld = 0 face, the 4D h
      - A fault sets ``suspect``, the fault is repaired, and a second single fault then makes the head wait and be re-routed with the old ``suspect``, which turns a reachable destination into a failure.
      - minor
      - A head re-routed under a newer epoch than its own has ``suspect`` cleared first.
-     - None yet. The hop monitor's re-route model clears ``suspect`` in this way, but no test makes the case.
+     - ``ip3d_x_reroute_suspect_seed1``, ``ip3d_y_reroute_suspect_seed2``, ``ip4d_w_reroute_suspect_seed3`` and ``ip4d_x_reroute_suspect_seed8`` (input port bench), where the kept ``suspect`` would change the route in every round and fail it in 23 to 42 of them
 
 The reviewer also found sound: no cycle in any single-fault set of the 4x4x4 mesh with re-routes counted, the shared y VC0 in 4D apart from R5, the ld channels of a last-plane row turning back only at the ld = 0 face, the detour and its return running only from an earlier plane to a later one, the top row detour at a corner with a dead z link, and that labels cannot oscillate within an epoch because the dead-end term feeds no label. The route enumeration with re-routes under changed labels, a dead link together with a faulty node in one plane, and the counts of detour pairs and paths were not checked by the reviewer.
