@@ -219,6 +219,42 @@ The cut is not what saturates. Its channels carry 0.45 flits per cycle at the pe
 
 The buffer size, the reservation and the 27-cycle loop are fixed by the requirements, and a share scale below two would stop a 17-flit packet from streaming on an idle mesh, so the pool rule is already at its tightest setting. Raising the accepted rate further needs worms that move faster or hold their VC for less time.
 
+Three faulty nodes
+------------------
+
+``three_faulty_nodes_3d`` runs the sweep of the uniform tests on the 4x4x4 mesh with (1,1,1), (2,2,2) and (0,3,2) faulty and counts accepted flits per live node. Both rows below are this version, measured by ``make test`` (``three_faulty_nodes_3d``, and ``uniform_3d_seed21`` for the fault-free row).
+
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    0.70
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+three faulty nodes     0.198   0.276   0.201   0.214   0.255   0.214   0.250   0.246
+no faults, seed 21     0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+
+The peak with three faulty nodes is 0.276 at an offered load of 0.30, so the target of 0.45 is missed. ``uniform_3d_seed22`` peaks at 0.372. Versions before the single-fault route rules gave 0.300, 0.462 and 0.448 in the same three tests. We did not measure which later change lowered them.
+
+To find the limit we ran ``three_faulty_nodes_3d`` once more with temporary counters at the router ports: flits and held cycles per output VC, cycles in which each head asked for an output VC, hops away from the destination and sunk packets. The counters are not part of the RTL, and the run gave the same accepted rates up to 0.60, where it was stopped. At an offered load of 0.30 they show the following.
+
+- Labels and reconfiguration cost nothing. The faults are isolated, so no live node is unsafe in any subnetwork, and every router runs the new epoch 206 cycles after the faults, well before the sweep starts.
+- Detours and losses are rare. Hops away from the destination are 2.7% of all head hops. Over the whole run 61 of about 75,000 packets are sunk, all from (3,2,2) to the top row at x = 0 and all at (1,3,2), where (2,2,2) and (0,3,2) together leave no usable hop, a routing failure that the specification allows with more than one fault.
+- The load gathers at the center. (1,1,1) and (2,2,2) are two of the eight central nodes, and the other six carry the last plane's traffic of the x = 1 and x = 2 planes around them. Their 30 links carry 0.42 flits per cycle on average against 0.25 on all other links. The ten busiest links carry 0.66, and 85% of that is last-plane traffic. Their VCs are held by a worm in 56% of the cycles on average, against 15% on the other links, so these links run near the worm rate of the credit loop described above.
+- There is little choice near the faults. Only 18% of the heads granted an output VC had two candidates, and 7% at the 16 routers next to a fault, where a head asks for 8.9 cycles on average before its grant against 3.2 elsewhere.
+- From 0.40 on the congestion spreads back from the center. The worst input VCs wait for an output VC in up to 1,956 of 2,000 cycles, and the accepted rate falls to 0.20. The eject channels then idle for want of arriving flits and are not the limit.
+
+We tried two changes of the choice between the candidates a route offers. Neither changes the routes themselves.
+
+1. A head whose candidates are not equal ranks them in every cycle as a head with equal candidates does (free with a credit, then free, then held), and in a cycle after one in which candidate 1 ranked higher it offers only candidate 1.
+2. The same, and such heads with two candidates also alternate their preferred candidate at decode, as heads with equal candidates do.
+
+======  ===============  ===============  ====
+change  three faults     no faults        kept
+======  ===============  ===============  ====
+1       0.276 at 0.30    0.377 at 0.40    no
+2       0.298 at 0.30    0.355 at 0.50    no
+======  ===============  ===============  ====
+
+The figures are peaks from ``make test`` (``three_faulty_nodes_3d`` and ``uniform_3d_seed21``) run on a copy of the design with the change. The first change left the fault case as it was, with the same accepted rates to 0.0001 up to 0.30, because the allocator already falls back to candidate 1 when candidate 0 is held, and an output VC that is free without a credit is rare. Its fault-free peak was 0.377 against 0.367 on one seed. The second change moves some y hops from the last plane into the first, where they spread over all x columns. It lifts the fault case by 0.022 but lowers the fault-free peak by 0.012. Both changes also let a head without equal candidates prefer candidate 1, which the Selection section does not allow. Selection alone cannot close the gap to 0.45, since 82% of the heads have one candidate. The fault case needs more routes around central faults in the last plane, or the faster worms that the fault-free target needs as well.
+
 Residual routing failures
 =========================
 
