@@ -224,8 +224,8 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
    * - E10
      - A link repaired with skewed rises: the neighbor starts a new epoch from scratch and its first words show a node as usable that is unsafe once labeling settles. The upstream router, with no word of its route epoch from the neighbor, routes on that last word, and the packet is sunk two hops on without having used a failed link.
      - serious
-     - Open. Proposed: the last word counts only when it shows stable labels, otherwise the port is not used for lookahead.
-     - None yet. ``link_flap_skewed`` (mesh) still fails on a related stale route and is a known issue.
+     - Lookahead routes read only final labels. The word given for a port is the kept word of the route epoch when it shows a stability count at the diameter or the router is draining, and otherwise the last word since the link came up that showed one or was given so. A port is in use from its first such word until its link goes down, because an input VC cuts a worm whose port leaves use. The rule also covers kept words of the route epoch, since a neighbor that rejoins can label that epoch from scratch. A candidate whose port was not in use in the cycle its next-hop route was computed also counts as down, which closes the related stale route of ``link_flap_skewed``.
+     - ``link_flap_skewed`` (mesh). Before the routing rules it failed at cycle 3478 on a next-hop route made from the zero word of a link that fell in the cycle after the head's decode, and with this change it passed there too. No test yet brings an unstable word to the route computation.
    * - E11
      - The specification did not say whether the 22 slots keep turning during the hold, nor whether a slot empties when its record is taken, so records could vanish or be reported twice after a second drop.
      - serious

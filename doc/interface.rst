@@ -347,9 +347,17 @@ In idle a router advertises its active epoch, its active labels and masks, the d
 - The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
 
-A router uses a network port only after it has received a word on it since the link came up, because the lookahead route for that neighbor needs the neighbor's masks. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
+A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The router's own word for the route computation is its word of the route epoch, masked as above.
 
-A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The word given to the route computation for a port is the kept word of the route epoch. When no such word is kept from a port in use, the last word received on that port since the link came up is given instead, and while the port is not in use the word is zero. A neighbor whose link has just come up can advertise only a newer epoch, and routing with its masks of that epoch is safe because the routes of every epoch are drawn from one superset. The router's own word for the route computation is its word of the route epoch, masked as above.
+A neighbor that starts an epoch labels it from scratch, so its first words of that epoch can show a node as usable that is unsafe once labeling settles. The route computation therefore reads a neighbor's word only when its labels are final. A word shows stable labels when its stability count equals the diameter. The word given to the route computation for a port, its lookahead word, is the first of these:
+
+- the kept word of the route epoch, when it shows stable labels or the router is draining,
+- the last word received on the port since the link came up that showed stable labels or was the port's lookahead word by the rule above,
+- zero, when the port has neither.
+
+In draining the router's own count has reached the diameter, so its neighbors' labels of the target epoch are final even where their counts are one lower. A lookahead word of an epoch other than the route epoch is used only while no kept word of the route epoch qualifies, for example after a link comes up, when the neighbor advertises only a newer epoch. Routing with its masks is safe because the routes of every epoch are drawn from one superset.
+
+A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
 Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
@@ -424,7 +432,7 @@ We add these rules for the input ports:
 - A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
 - The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
-- The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the neighbor words of that epoch.
+- The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
 
 Epoch-change indication
 -----------------------

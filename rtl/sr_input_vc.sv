@@ -107,6 +107,7 @@ module sr_input_vc
   logic                                   head_sent_q;  // head seen on the pins with the port up
   logic                                   closing_q;  // one-flit packet waits for its confirmation
   logic                                   first_q;  // first cycle after decode
+  logic                                   second_q;  // second cycle after decode
   logic                                   stale_q;  // epoch older than active at decode
   logic                                   rerouted_q;  // route recomputed at this router
   logic       [         1:0]              cand_known_q;  // port in use when next-hop routes were made
@@ -420,6 +421,7 @@ module sr_input_vc
       head_sent_q  <= 1'b0;
       closing_q    <= 1'b0;
       first_q      <= 1'b0;
+      second_q     <= 1'b0;
       stale_q      <= 1'b0;
       rerouted_q   <= 1'b0;
       info_q       <= '0;
@@ -436,6 +438,7 @@ module sr_input_vc
       head_sent_q  <= 1'b0;
       closing_q    <= 1'b0;
       first_q      <= 1'b1;
+      second_q     <= 1'b0;
       rerouted_q   <= redecode_i;
       if (redecode_i) begin
         stale_q      <= 1'b0;
@@ -447,7 +450,16 @@ module sr_input_vc
         info_q  <= header_i;
       end
     end else begin
-      first_q <= 1'b0;
+      first_q  <= 1'b0;
+      second_q <= first_q;
+
+      // The next-hop routes were made from the words of the first cycle after decode, whose
+      // port state the registered copy shows only now
+      if (second_q) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          cand_known_q[c] <= cand_known_q[c] && up[cand_port_q[c]];
+        end
+      end
 
       if (granted) begin
         state_q <= VcActive;

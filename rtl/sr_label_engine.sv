@@ -157,7 +157,6 @@ module sr_label_engine
   end
 
   assign link_change = link_up_i ^ link_up_q;
-  assign port_up_o   = {link_up_i & known_q, 1'b1};
 
   // NEWER EPOCH
 
@@ -213,6 +212,7 @@ module sr_label_engine
   // flips on run, and run_i arrives with the new state, so the flip is applied in that cycle.
   sr_sb_word_t [1:0][NumNetPorts-1:0] bank_word_q;
   logic        [1:0][NumNetPorts-1:0] bank_valid_q;
+  logic        [1:0][NumNetPorts-1:0] bank_stable_q;  // kept word shows stable labels
   logic                               active_bank_q;
   logic                               active_bank;
   logic                               target_bank;
@@ -226,6 +226,7 @@ module sr_label_engine
   end
 
   logic [NumNetPorts-1:0] target_match;
+  logic [NumNetPorts-1:0] rx_stable;  // last word received shows stable labels
   logic [NumNetPorts-1:0] target_hit;
   logic [NumNetPorts-1:0] active_hit;
   logic [NumNetPorts-1:0] word_differs;
@@ -238,6 +239,7 @@ module sr_label_engine
     logic    [3:0] rx_hd;
 
     assign target_match[n] = rx_word_q[n].epoch == epoch_i.target;
+    assign rx_stable[n] = rx_word_q[n].stability == diameter_q;
     assign target_hit[n] = rx_new_q[n] && labeling && target_match[n];
     assign active_hit[n]   = rx_new_q[n] && epoch_valid && !target_hit[n] &&
         (rx_word_q[n].epoch == epoch_i.active);
@@ -268,20 +270,23 @@ module sr_label_engine
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          bank_valid_q[b][n] <= 1'b0;
-          bank_word_q[b][n]  <= '0;
+          bank_valid_q[b][n]  <= 1'b0;
+          bank_stable_q[b][n] <= 1'b0;
+          bank_word_q[b][n]   <= '0;
         end else if (link_change[n]) begin
           bank_valid_q[b][n] <= 1'b0;
         end else if (start_i && is_target) begin
           // The last word of the new epoch seeds the cleared bank, but is not fresh
-          bank_valid_q[b][n] <= known_q[n] && target_match[n];
-          bank_word_q[b][n]  <= rx_word_q[n];
+          bank_valid_q[b][n]  <= known_q[n] && target_match[n];
+          bank_stable_q[b][n] <= rx_stable[n];
+          bank_word_q[b][n]   <= rx_word_q[n];
         end else if (start_i && (bank_word_q[b][n].epoch == epoch_i.target)) begin
           // An adopted epoch can equal the active one, and only the target bank keeps it
           bank_valid_q[b][n] <= 1'b0;
         end else if (is_target ? target_hit[n] : active_hit[n]) begin
-          bank_valid_q[b][n] <= 1'b1;
-          bank_word_q[b][n]  <= rx_word_q[n];
+          bank_valid_q[b][n]  <= 1'b1;
+          bank_stable_q[b][n] <= rx_stable[n];
+          bank_word_q[b][n]   <= rx_word_q[n];
         end
       end
     end
@@ -563,30 +568,56 @@ module sr_label_engine
   assign route_shadow = (labeling && (epoch_i.route == epoch_i.target)) || run_i;
   assign own_word_o   = route_shadow ? shadow_word : active_word;
 
-  // NEIGHBOR WORDS OF THE ROUTE EPOCH
+  // LOOKAHEAD WORDS
 
-  // A port in use always gives a real word. After a link rise the neighbor may advertise only
-  // a newer epoch, and an empty word would make every lookahead route on that port a sink.
-  logic [NumNetPorts-1:0] route_hit;
+  // A neighbor that has just started an epoch shows optimistic labels, so routes are made
+  // only from final labels: a stable count, or the target epoch while this router drains.
+  // The last such word stays in use until the link falls, because an input VC cuts a worm
+  // whose port leaves use.
+  logic                          draining;
+  logic        [NumNetPorts-1:0] route_final;  // kept word of the route epoch qualifies
+  sr_sb_word_t [NumNetPorts-1:0] route_word;
+  logic        [NumNetPorts-1:0] look_valid_q;
+  sr_sb_word_t [NumNetPorts-1:0] look_word_q;
+
+  assign draining = labeling && (epoch_i.phase == EpochDraining);
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_route_word
-    logic [1:0] hit;
+    logic [1:0] final_hit;
 
     for (genvar b = 0; b < 2; b++) begin : g_hit
-      assign hit[b] = bank_valid_q[b][n] && (bank_word_q[b][n].epoch == epoch_i.route);
+      assign final_hit[b] = bank_valid_q[b][n] && (bank_word_q[b][n].epoch == epoch_i.route) &&
+          (bank_stable_q[b][n] || draining);
     end
 
-    assign route_hit[n] = |hit;
+    assign route_final[n] = |final_hit;
+    assign route_word[n]  = final_hit[0] ? bank_word_q[0][n] : bank_word_q[1][n];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        look_valid_q[n] <= 1'b0;
+        look_word_q[n]  <= '0;
+      end else if (!link_up_i[n]) begin
+        look_valid_q[n] <= 1'b0;
+      end else if (route_final[n]) begin
+        look_valid_q[n] <= 1'b1;
+        look_word_q[n]  <= route_word[n];
+      end else if (rx_new_q[n] && rx_stable[n]) begin
+        look_valid_q[n] <= 1'b1;
+        look_word_q[n]  <= rx_word_q[n];
+      end
+    end
 
     always_comb begin
       neighbor_word_o[n] = '0;
       if (link_up_i[n]) begin
-        if (hit[0]) neighbor_word_o[n] = bank_word_q[0][n];
-        else if (hit[1]) neighbor_word_o[n] = bank_word_q[1][n];
-        else if (known_q[n]) neighbor_word_o[n] = rx_word_q[n];
+        if (route_final[n]) neighbor_word_o[n] = route_word[n];
+        else if (look_valid_q[n]) neighbor_word_o[n] = look_word_q[n];
       end
     end
   end
+
+  assign port_up_o = {link_up_i & (route_final | look_valid_q), 1'b1};
 
   // TRANSMIT
 
@@ -683,11 +714,17 @@ module sr_label_engine
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !link_up_i[n] |-> (neighbor_word_o[n] == '0) && !port_up_o[n+1]);
 
-    // A port in use gives a word of the route epoch, or else the last word it received
-    PortInUseHasWord :
+    // A port leaves use only with its link
+    PortStaysInUse :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        port_up_o[n+1] |-> route_hit[n] ? (neighbor_word_o[n].epoch == epoch_i.route) :
-                                          (neighbor_word_o[n] == rx_word_q[n]));
+        port_up_o[n+1] && link_up_i[n] |=> !link_up_i[n] || port_up_o[n+1]);
+
+    for (genvar b = 0; b < 2; b++) begin : g_stable_flag
+      BankStableFlag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          bank_valid_q[b][n] |->
+          bank_stable_q[b][n] == (bank_word_q[b][n].stability == diameter_q));
+    end
 
     OneBankPerEpoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
