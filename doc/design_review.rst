@@ -234,18 +234,18 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
    * - E12
      - Three output ports fall a few cycles apart while one input port has tails of six packets caught unsent. Its four-entry queue of cut records fills before the controller serves it.
      - minor
-     - Open. The queue is checked by an assertion that fires in simulation. The outcome in silicon is not stated.
-     - None yet.
+     - While two or more cut records wait in the queue, the port's VCs that hold an output VC make no switch request. A tail is queued two cycles after its request and the port reads one flit per cycle, so the queue always has room and no record is lost. The stall ends after at most three of the port's records are taken.
+     - Assertions on every input port in every test that has one (the queue never overflows, and only heads request while the guard is up). No test is known to fill the queue to the guard yet.
    * - E13
      - The end of the hold is given as about 22 times the number of record sources, which a test cannot check because epoch-change records and the rotation rule are not counted.
      - minor
-     - Open.
-     - None yet.
+     - Restated in cycles. The port offers its first record two cycles after the drop and each further one in the cycle after a take, and it is free again in the cycle after the last take. The controller takes an offered record within ``S`` cycles that run no epoch (13 sources in 3D, 17 in 4D). The hold therefore ends by ``d + 2 + k * S + e``.
+     - ``out3d_hold_seed8`` and ``out4d_hold_seed16`` (output port bench, every record taken at the end of a full round, end of hold checked to the cycle), port assertions on the offer sequence, and a router assertion on the round in every mesh test
    * - E14
      - A head whose preferred port is held after a drop and whose other candidate is idle waits for the hold to end, up to about 290 cycles, because selection moves only when the preferred output VC is held by another packet.
      - minor
-     - Open. Proposed: a held port counts as down for selection.
-     - None yet.
+     - A held port stays up but its output VCs are not free, and selection moves whenever the preferred output VC is not free. Counting the port as down was rejected, because a head whose only port is held would then be re-routed to the same route again and again until the hold ended. Such a head now keeps its route and is allocated when the hold ends. The design already behaved so, and only the specification changed.
+     - ``out3d_hold_seed8`` and ``out4d_hold_seed16`` check that a held port offers no VC and no credit with its link up again. A router assertion in every mesh test checks that when a head's preferred output VC is not free and its other one is, the other one is allocated in that cycle, to this head or to another. No test yet makes a head leave a held port for its other candidate.
    * - E15
      - A tail read in the cycle before its link drops is not sent, and the text freed a slot only after its flit was sent onward, which would leak one credit upstream.
      - minor

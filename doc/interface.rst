@@ -284,7 +284,8 @@ Selection
 
 The route offers the candidates and the router chooses among them when the head is decoded and allocated:
 
-- With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is held by another packet.
+- With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is not free.
+- An output VC is free when no packet holds it, its port's link was up in the cycle before, and its port is not held for unconfirmed records (see Link down at the sender). A held port still counts as up (see Heads and epochs).
 - With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
 - An ordered packet waits for candidate 0.
 - While the phase is not idle, a candidate whose next-hop route (computed for that port as usual) is a failure is not taken, unless the head has already been re-routed at this router. A head left with no candidate whose port is up and whose next-hop route is not a failure is treated as a head whose every candidate port is down (see Heads and epochs), so it is re-routed once the new labels are stable. A head in idle, and a head already re-routed here, is forwarded on its candidates as they are, and a failure is sunk by the next router. The rule therefore re-routes a head at most once per router and never holds one for good.
@@ -416,6 +417,7 @@ Every route a router computes carries ``route`` of its epoch state in the header
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
 - A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
+- A port held for its unconfirmed records counts as up here. A head whose only candidates are on held ports is not re-routed. It keeps requesting them and is allocated once a hold ends, which Link down at the sender bounds.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
 
 We add these rules for the input ports:
@@ -465,7 +467,9 @@ The input VC sees ``port_up`` of its output port through a register, so it acts 
 
 The output port also reports, with one unconfirmed record each, the packets whose tail was sent on the port in the ``LinkLatency + LinkSkew`` cycles before the link fell (22 cycles), because those flits can be lost on the wire. A packet that did arrive whole can therefore also be reported as unconfirmed.
 
-The output port keeps one history slot for each of those 22 cycles, holding the packet whose tail was sent in that cycle. At the link drop the filled slots become the unconfirmed records. The window stops from the drop until the last record is taken, and a slot empties when its record is taken, so a second drop in that time adds no record. Until the last of them has been taken by the controller, the port allocates no output VC and sends no flit, even when the link is up again, because a new tail would overwrite a record that still waits. The controller serves its record sources in turn (13 in the 3D build, 17 in the 4D build), so the hold ends within about 22 times that number of cycles after the drop.
+The output port keeps one history slot for each of those 22 cycles, holding the packet whose tail was sent in that cycle. At the link drop the filled slots become the unconfirmed records. The window stops from the drop until the last record is taken, and a slot empties when its record is taken, so a second drop in that time adds no record. Until the last of them has been taken by the controller, the port allocates no output VC and sends no flit, even when the link is up again, because a new tail would overwrite a record that still waits. While the port is held its output VCs are not free, so waiting heads take their other candidates (see Selection).
+
+Let ``d`` be the first cycle in which ``link_up_i`` is low. When at least one slot is filled, the port is held from ``d + 1``. It offers its first record in ``d + 2`` and each further record in the cycle after the one before it is taken, and its output VCs can be free again from the cycle after the last record is taken. With ``k`` records (at most 22) and the controller's bound ``S`` of Fault records, the output VCs can therefore be free again at the latest in cycle ``d + 2 + k * S + e``, where ``e`` is the number of cycles from ``d`` on in which the router runs an epoch. With 22 records and no epoch run that is ``d + 288`` in the 3D build and ``d + 376`` in the 4D build.
 
 Link down at the receiver
 -------------------------
@@ -488,7 +492,7 @@ Fault records
 
 Ports push records into one queue of ``RecordDepth`` entries in the reconfiguration controller. At most one record enters per cycle. Records offered in the same cycle enter in an order that is free, and none is lost while the queue has room. A record offered while the queue is full is dropped, the overflow count increments and the ``OVERFLOW`` interrupt status bit is set.
 
-A port holds its record until the controller takes it, and the controller takes one record per cycle, serving the ports in round-robin order. A record is taken whether or not the queue has room, so a port never waits on a full queue. The epoch-change record enters in the cycle the router runs the epoch, and no port record is taken in that cycle.
+A port holds its record until the controller takes it, and the controller takes one record per cycle, serving its record sources in round-robin order. The sources are every input port, the local input included, and every network output port, ``S`` = 13 in the 3D build and 17 in the 4D build. A record offered in cycle ``t`` is taken at the latest in the ``S``-th cycle from ``t`` on in which the router runs no epoch. A record is taken whether or not the queue has room, so a port never waits on a full queue. The epoch-change record enters in the cycle the router runs the epoch, and no port record is taken in that cycle.
 
 ================  ========================  ==========================  ==============================
 kind              pushed by                 ``port`` and ``vc``         ``src``, ``dst``, ``tag``
@@ -503,6 +507,8 @@ kind              pushed by                 ``port`` and ``vc``         ``src``,
 ``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
 
 Each input VC keeps at most one packet record (routing failure or cut) and one truncation record, and the input port queues up to four cut records of tails caught unsent. The port offers them one at a time, the queued cut records first, then truncations, then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
+
+Several output ports that fall within a few cycles can catch more unsent tails of one input port than the queue holds. So while two or more cut records of tails wait in the queue, no VC of the port that holds an output VC requests the switch. Heads that wait for an output VC still make their requests, the speculative switch request included. A tail caught unsent is queued in the second cycle after the request that read it, and the port reads at most one flit per cycle. Between a request made with at most one record waiting and the queueing of its own tail, at most two other tails are queued, so the queue always has room and no record is lost. The stall ends at the latest when three more records of the port have been taken.
 
 Protocol model
 --------------

@@ -50,6 +50,7 @@ module sr_input_buffer
   localparam int unsigned MaxHeld = Depth - (NumVcs - 1) * Cfg.ReservedPerVc;
   localparam int unsigned WordIndexWidth = $clog2(NumNetPorts);
   localparam int unsigned LostDepth = 4;
+  localparam int unsigned LostCountWidth = $clog2(LostDepth + 1);
 
   typedef logic [SlotWidth-1:0] slot_t;
 
@@ -464,6 +465,7 @@ module sr_input_buffer
   logic           [NumVcs-1:0]               packet_take;
   logic           [NumVcs-1:0]               trunc_take;
   logic           [NumVcs-1:0]               vc_busy;
+  sr_sa_req_t     [NumVcs-1:0]               vc_sa_req;
 
   assign stage_header = sr_header_t'(stage_q.data[HeaderWidth-1:0]);
 
@@ -500,7 +502,7 @@ module sr_input_buffer
         .front_tail_i      (front_ctrl[v].tail),
         .va_req_o          (va_req_o[v]),
         .va_grant_i        (va_grant_i[v]),
-        .sa_req_o          (sa_req_o[v]),
+        .sa_req_o          (vc_sa_req[v]),
         .read_i            (read[v]),
         .drop_i            (drop[v]),
         .poison_tail_o     (poison_tail[v]),
@@ -712,14 +714,14 @@ module sr_input_buffer
 
   // A tail caught unsent ends a packet whose head was sent, so the packet is cut. Its
   // VC has already moved on to the next packet, so the record is queued here. One link
-  // fall catches at most three tails of this port, those read before the VCs see it.
-  logic                                 tail_lost;
-  logic                                 lost_full;
-  logic                                 lost_valid;
-  sr_record_t                           lost_record;
-  logic                                 lost_take;
-  logic       [$clog2(LostDepth+1)-1:0] lost_count;
-  logic                                 unused_lost_count;
+  // fall catches up to three tails of this port, those read before the VCs see it, and
+  // the falls of several ports add up.
+  logic                            tail_lost;
+  logic                            lost_full;
+  logic                            lost_valid;
+  sr_record_t                      lost_record;
+  logic                            lost_take;
+  logic       [LostCountWidth-1:0] lost_count;
 
   assign tail_lost = confirm_q && !confirm_void_q && !confirm_head_q && confirm_tail_q &&
       !confirm_up;
@@ -739,7 +741,19 @@ module sr_input_buffer
       .count_o(lost_count)
   );
 
-  assign unused_lost_count = ^lost_count;
+  // A tail is queued two cycles after its switch request, and one more tail can be read in
+  // each of those cycles. Worms therefore stop asking while two records wait, which leaves
+  // room for every tail already granted. Heads never queue a cut record and still ask.
+  logic lost_guard;
+
+  assign lost_guard = lost_count >= LostCountWidth'(LostDepth - 2);
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      sa_req_o[v]       = vc_sa_req[v];
+      sa_req_o[v].valid = vc_sa_req[v].valid && (vc_sa_req[v].spec || !lost_guard);
+    end
+  end
 
   logic       record_valid_q;
   sr_record_t record_q;
@@ -956,6 +970,11 @@ module sr_input_buffer
 
     UnreadWithinHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unread_q[v] <= held_q[v]);
+
+    // Only heads ask for the switch while the cut records could fill the queue
+    WormWaitsForLostRoom :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lost_guard && sa_req_o[v].valid |-> sa_req_o[v].spec);
 
     AdvanceHasFlit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) advance[v] |-> unread_q[v] != '0);

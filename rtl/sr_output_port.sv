@@ -449,6 +449,26 @@ module sr_output_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       link_drop && (|slot_full_q) |=> reporting_q);
 
+  // A held port offers no VC and no credit, whatever its link does
+  HeldPortNotFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reporting_q |-> ovc_free_o == '0 && ovc_credit_o == '0);
+
+  // Records follow each other without a gap: the first in the cycle after the hold starts,
+  // each further one in the cycle after a take, and the hold ends after the last take
+  OfferEveryHeldCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reporting_q && !record_o.valid |-> $rose(
+      reporting_q
+  ) && (|slot_full_q));
+
+  NextRecordAfterTake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_o.valid && record_ready_i && (|slot_full_q) |=> record_o.valid);
+
+  HoldEndsAfterLastTake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_o.valid && record_ready_i && !(|slot_full_q) |=> !reporting_q);
+
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     CountInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni) out_q[v] <= count_t'(MaxOut));

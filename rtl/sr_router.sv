@@ -306,4 +306,89 @@ module sr_router
       .status_i  (ctrl_status)
   );
 
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  // A disable iff counts in Verilator lint as a synchronous use of the asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned NumRecordSources = NumPorts + NumNetPorts;
+  localparam int unsigned WaitWidth = $clog2(NumRecordSources + 1);
+
+  // Record service: each offered record is taken within one round of the sources,
+  // not counting the cycles in which an epoch is run
+  logic [NumRecordSources-1:0]                source_valid;
+  logic [NumRecordSources-1:0]                source_ready;
+  logic [NumRecordSources-1:0][WaitWidth-1:0] source_wait_q;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_in_source
+    assign source_valid[p] = in_record[p].valid;
+    assign source_ready[p] = in_record_ready[p];
+  end
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_out_source
+    assign source_valid[NumPorts+n] = out_record[n].valid;
+    assign source_ready[NumPorts+n] = out_record_ready[n];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_wait_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumRecordSources; i++) begin
+        if (!source_valid[i] || source_ready[i]) source_wait_q[i] <= '0;
+        else if (!epoch_run) source_wait_q[i] <= source_wait_q[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumRecordSources; i++) begin : g_source_check
+    RecordTakenWithinRound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        source_wait_q[i] < WaitWidth'(NumRecordSources));
+  end
+
+  // Selection: a head whose preferred output VC is not free, a held port included, and
+  // whose other one is free gets that output VC allocated, to itself or to another head
+  logic [2**PortWidth-1:0][NumVcs-1:0] free_wide;
+  logic [2**PortWidth-1:0][NumVcs-1:0] alloc_wide;
+
+  assign free_wide  = (2 ** PortWidth * NumVcs)'(ovc_free);
+  assign alloc_wide = (2 ** PortWidth * NumVcs)'(va_alloc);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_select_port
+    for (genvar v = 0; v < NumVcs; v++) begin : g_select_vc
+      logic                   pref;
+      logic     [        1:0] cand_free;
+      logic                   move_q;  // the other candidate must be allocated now
+      sr_port_t               move_port_q;
+      logic     [VcWidth-1:0] move_vc_q;
+
+      assign pref = va_req[p][v].pref;
+
+      for (genvar c = 0; c < 2; c++) begin : g_cand
+        assign cand_free[c] = va_req[p][v].cand_valid[c] &&
+            free_wide[va_req[p][v].cand_port[c]][va_req[p][v].cand_vc[c]];
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          move_q      <= 1'b0;
+          move_port_q <= '0;
+          move_vc_q   <= '0;
+        end else begin
+          move_q <= va_req[p][v].valid && !va_grant[p][v].valid && !cand_free[pref] &&
+              cand_free[!pref];
+          move_port_q <= va_req[p][v].cand_port[!pref];
+          move_vc_q <= va_req[p][v].cand_vc[!pref];
+        end
+      end
+
+      OtherCandidateTaken :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          move_q |-> alloc_wide[move_port_q][move_vc_q]);
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

@@ -221,6 +221,8 @@ module tb_output_port
   int     flap_permille;
   int     eject_ready_pct;
   int     record_ready_pct;
+  int     record_period;     // record_ready every this many cycles from record_phase, random when 0
+  longint record_phase;
   int     length_max;
   bit     traffic_on;
   bit     in_reset;
@@ -795,7 +797,9 @@ module tb_output_port
     for (int o = 0; o < port_count; o++) sel_packet[o] = sel_packet_next[o];
     in_flit = in_flit_next;
     for (int c = 0; c < class_count; c++) eject_ready[c] = chance(eject_ready_pct);
-    for (int o = 0; o < port_count; o++) record_ready[o] = chance(record_ready_pct);
+    for (int o = 0; o < port_count; o++)
+      record_ready[o] = (record_period > 0) ? (cycle >= record_phase && (cycle - record_phase) % record_period == 0) :
+                                              chance(record_ready_pct);
   endtask
 
   task automatic step();
@@ -1021,6 +1025,7 @@ module tb_output_port
     flap_permille = 0;
     eject_ready_pct = 80;
     record_ready_pct = 70;
+    record_period = 0;
     length_max = 17;
     drain_fast = 1'b0;
     traffic_on = 1'b1;
@@ -1242,6 +1247,66 @@ module tb_output_port
     watch_packet = -1;
   endtask
 
+  // The controller's worst case for one source: every record taken in the last cycle of a
+  // full round of the record sources. The held port must offer no VC and no credit with its
+  // link up again, offer its records back to back, and be free again in cycle
+  // d + 2 + k * S after the fall in cycle d.
+  task automatic scenario_hold();
+    int port;
+    int sources;
+    int held_up_cycles;
+    port = urange(1, NumNetPorts);
+    sources = NumPorts + NumNetPorts;
+    drain_fast = 1'b1;
+    avail_pct = 100;
+    length_max = 1;
+    held_up_cycles = 0;
+    for (int round = 0; round < 3; round++) begin
+      longint fall;
+      longint last_take;
+      int     due;
+      bit     up_before;
+      only_port(port, 4'b1111);
+      va_pct = 100;
+      sa_pct = 100;
+      spec_pct = 100;
+      new_pct = 100;
+      traffic_on = 1'b1;
+      run_cycles(300);
+      fall = cycle + 1;
+      schedule_flap(port, fall, fall + urange(0, Skew));
+      record_period = sources;
+      record_phase = fall + 1 + sources;
+      run_cycles(1);
+      due = expected_records[port].size();
+      check(due == Window, $sformatf("%0d unconfirmed records due, expected %0d", due, Window));
+      last_take = -1;
+      do begin
+        run_cycles(1);
+        check(ovc_free[port] == '0 && ovc_credit[port] == '0,
+              $sformatf("port %0d: free %b credit %b while held for its records", port, ovc_free[port],
+                        ovc_credit[port]));
+        if (cycle == fall + 1) check(!record[port].valid, "record offered in the first cycle after the fall");
+        else check(record[port].valid, $sformatf("port %0d: no record offered in cycle %0d of the hold", port,
+                                                 cycle - fall));
+        if (link_up[port] && vc_ready[port][0]) held_up_cycles++;
+        if (record[port].valid && record_ready[port]) last_take = cycle;
+      end while (records_waiting(port));
+      check(last_take == fall + 1 + longint'(due) * sources,
+            $sformatf("port %0d: last record taken %0d cycles after the fall, expected %0d", port, last_take - fall,
+                      1 + due * sources));
+      up_before = link_up[port];
+      run_cycles(1);
+      check(!(up_before && link_up[port]) || ovc_free[port] != '0,
+            $sformatf("port %0d: no VC free in cycle d + %0d", port, cycle - fall));
+      $display("MEASURE output_hold_end %0d cycles after the fall, bound %0d", cycle - fall, 2 + due * sources);
+      record_period = 0;
+      traffic_on = 1'b0;
+      drain(3000);
+    end
+    check(held_up_cycles > 0, "the link never came back up with credits during a hold");
+  endtask
+
   // MAIN
 
   initial begin : main
@@ -1325,6 +1390,7 @@ module tb_output_port
       "rate": scenario_rate();
       "blocked": scenario_blocked();
       "cut": scenario_cut();
+      "hold": scenario_hold();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 

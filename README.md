@@ -83,8 +83,6 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 - A packet already under way when a single link fails is lost in the face case of the specification, where it sits in the last plane on the far ld face, reached by an ld+ hop, with its destination across the failed hd link. The model's enumeration loses 16 packet states in 3D and 27 in 4D (`route_enum_3d_transition`, `route_enum_4d_transition`). Such a packet is sunk and reported, which the requirement does not allow.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - After a short link bounce a head decoded while the link was down can still carry a route for the neighbor computed without that neighbor's word, and a healthy packet is sunk (`link_flap_skewed`). The last word received is used while no word of the route epoch is kept, and it can show labels that are not yet stable (design review E10).
-- After a link drop the output port sends nothing until every unconfirmed record of the drop has been taken, up to about 290 cycles in 3D, and a waiting head whose first choice is that port does not move to its other candidate meanwhile (design review E14).
-- An input port keeps four cut records of unsent tails. Several of its output ports falling within a few cycles can fill it, which an assertion flags in simulation and the specification does not settle (design review E12).
 - Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
 - A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
