@@ -234,7 +234,7 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
    * - E12
      - Three output ports fall a few cycles apart while one input port has tails of six packets caught unsent. Its four-entry queue of cut records fills before the controller serves it.
      - minor
-     - While two or more cut records wait in the queue, the port's VCs that hold an output VC make no switch request. A tail is queued two cycles after its request and the port reads one flit per cycle, so the queue always has room and no record is lost. The stall ends after at most three of the port's records are taken.
+     - While two or more cut records wait in the queue, the port's VCs that hold an output VC make no switch request. A tail is queued two cycles after its request and the port reads one flit per cycle, so the queue always has room and no record is lost. The stall ends after at most four of the port's records are taken (review row H5).
      - Assertions on every input port in every test that has one (the queue never overflows, and only heads request while the guard is up). No test is known to fill the queue to the guard yet.
    * - E13
      - The end of the hold is given as about 22 times the number of record sources, which a test cannot check because epoch-change records and the rotation rule are not counted.
@@ -285,3 +285,50 @@ The top row detour, the face rule, the deroute turn at the ld = 0 face, the 4D h
      - ``ip3d_x_reroute_suspect_seed1``, ``ip3d_y_reroute_suspect_seed2``, ``ip4d_w_reroute_suspect_seed3`` and ``ip4d_x_reroute_suspect_seed8`` (input port bench), where the kept ``suspect`` would change the route in every round and fail it in 23 to 42 of them
 
 The reviewer also found sound: no cycle in any single-fault set of the 4x4x4 mesh with re-routes counted, the shared y VC0 in 4D apart from R5, the ld channels of a last-plane row turning back only at the ld = 0 face, the detour and its return running only from an earlier plane to a later one, the top row detour at a corner with a dead z link, and that labels cannot oscillate within an epoch because the dead-end term feeds no label. The route enumeration with re-routes under changed labels, a dead link together with a faulty node in one plane, and the counts of detour pairs and paths were not checked by the reviewer.
+
+Review of the lookahead word, the held port and the cut-record queue
+=====================================================================
+
+The settlements of E10, E12, E13 and E14 were given, while the two designers were still writing them, to one reviewer who had no part in them and saw only the specification as changed and the requirements. The reviewer worked the cases by hand and checked the queue arithmetic of E12 and the hold bound of E13 with a small script of its own over random and adversarial orders of record takes. No simulation or model of the design was run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - H1
+     - On the 4x4x4 mesh, x+ of (1,1,1) is held after a drop with many records and comes back up. A head of the link-up epoch is decoded while x+ is not yet in use, so its candidate counts as down under Sideband and its next-hop route was made from a zero word. As first written, a head on a held port was never re-routed, so once the router ran the epoch and was idle the head could leave on that failure route and be sunk at the next router.
+     - serious
+     - The per-head rule takes precedence. A held port counts as up only for a candidate that does not count as down for its head, and such a head is re-routed as any other. The design already behaved so, because a candidate's state includes the per-head bit.
+     - None that makes the case. The input VC's candidate state is covered by ``link_flap_skewed`` and the input port bench.
+   * - H2
+     - A held port whose link stays down counted as up, so an old head waiting on it kept requesting a dead port and the epoch run waited for the hold.
+     - minor
+     - A held port whose link is down counts as down, so the head is re-routed in draining as before. The design already behaved so.
+     - ``link_down_3d_*`` and ``link_down_4d_*`` (mesh)
+   * - H3
+     - The definition of a free output VC ignored whether the port is in use, so after a short bounce a head could wait about one labeling time for a port it cannot use while its other candidate is idle.
+     - minor
+     - A free output VC also needs its port in use. The design already behaved so, because a waiting head does not request a candidate whose port is not in use.
+     - None that makes the case.
+   * - H4
+     - The text said a head on a held port is allocated once the hold ends, which is not a bound once the port must also come into use and take its credit-init.
+     - minor
+     - The head can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken.
+     - Text only.
+   * - H5
+     - A truncation record on offer while four tails are caught unsent in four cycles in a row keeps the E12 guard up until four records are taken, not three.
+     - minor
+     - The bound states four records. The queue never holds more than four, so no record is lost.
+     - The reviewer's script. The assertions on the queue in every test.
+   * - H6
+     - The first rule for the lookahead word accepts any kept word of the route epoch while the router drains. A neighbor that restarts the same epoch from scratch without a label change leaves the draining router routing on that neighbor's from-scratch masks, and a word taken in draining stays latched after the router returns to labeling.
+     - minor
+     - Open. Proposed: in draining accept only words whose count is at least the diameter minus one, and state that a count falling below the diameter returns the router to labeling.
+     - None yet.
+
+The reviewer also found sound: the lookahead word never drops while the link is up, a port cannot stay out of use for good, the new rule does not keep an epoch from completing, E14 adds no re-route, so a head is still re-routed at most once per router for a failing next hop, the cut-record queue peaks at exactly four entries with no deadlock against the controller's queue or the hold, and the hold bound of E13 is exact (``d + 288`` in 3D and ``d + 376`` in 4D with 22 records). Not checked: the stability claim beyond the protocol model's scope, the reset of one router during a hold, ordered packets across a bounce, and node removal against a held port. The reviewer noted that node removal can report completion while an output port still holds records that have not reached the queue.

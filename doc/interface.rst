@@ -285,7 +285,7 @@ Selection
 The route offers the candidates and the router chooses among them when the head is decoded and allocated:
 
 - With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is not free.
-- An output VC is free when no packet holds it, its port's link was up in the cycle before, and its port is not held for unconfirmed records (see Link down at the sender). A held port still counts as up (see Heads and epochs).
+- An output VC is free when no packet holds it, its port's link was up in the cycle before, its port is in use (see Sideband), and its port is not held for unconfirmed records (see Link down at the sender). A held port whose link is up still counts as up (see Heads and epochs).
 - With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
 - An ordered packet waits for candidate 0.
 - While the phase is not idle, a candidate whose next-hop route (computed for that port as usual) is a failure is not taken, unless the head has already been re-routed at this router. A head left with no candidate whose port is up and whose next-hop route is not a failure is treated as a head whose every candidate port is down (see Heads and epochs), so it is re-routed once the new labels are stable. A head in idle, and a head already re-routed here, is forwarded on its candidates as they are, and a failure is sunk by the next router. The rule therefore re-routes a head at most once per router and never holds one for good.
@@ -425,7 +425,7 @@ Every route a router computes carries ``route`` of its epoch state in the header
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
 - A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
-- A port held for its unconfirmed records counts as up here. A head whose only candidates are on held ports is not re-routed. It keeps requesting them and is allocated once a hold ends, which Link down at the sender bounds.
+- A port held for its unconfirmed records counts as up here while its link is up, unless the candidate counts as down for its head under Sideband, because its port was not in use when the head's routes were made. A head whose only candidates are on held ports whose links are up is not re-routed. It keeps requesting them, and it can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken. A held port whose link is down counts as down.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
 
 We add these rules for the input ports:
@@ -516,7 +516,7 @@ kind              pushed by                 ``port`` and ``vc``         ``src``,
 
 Each input VC keeps at most one packet record (routing failure or cut) and one truncation record, and the input port queues up to four cut records of tails caught unsent. The port offers them one at a time, the queued cut records first, then truncations, then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
 
-Several output ports that fall within a few cycles can catch more unsent tails of one input port than the queue holds. So while two or more cut records of tails wait in the queue, no VC of the port that holds an output VC requests the switch. Heads that wait for an output VC still make their requests, the speculative switch request included. A tail caught unsent is queued in the second cycle after the request that read it, and the port reads at most one flit per cycle. Between a request made with at most one record waiting and the queueing of its own tail, at most two other tails are queued, so the queue always has room and no record is lost. The stall ends at the latest when three more records of the port have been taken.
+Several output ports that fall within a few cycles can catch more unsent tails of one input port than the queue holds. So while two or more cut records of tails wait in the queue, no VC of the port that holds an output VC requests the switch. Heads that wait for an output VC still make their requests, the speculative switch request included. A tail caught unsent is queued in the second cycle after the request that read it, and the port reads at most one flit per cycle. Between a request made with at most one record waiting and the queueing of its own tail, at most two other tails are queued, so the queue always has room and no record is lost. The stall ends at the latest when four more records of the port have been taken, because a record of another kind can be on offer when the tails are queued.
 
 Protocol model
 --------------
