@@ -46,8 +46,9 @@ elab:
 # COVERAGE
 
 coverage:
+	rm -rf $(BUILD)/coverage/coverage
 	SR_COVERAGE=1 SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/run_tests.py $(TESTS); \
-	SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/coverage_report.py
+	SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/coverage_report.py $(TESTS)
 
 # FORMAL
 

@@ -313,7 +313,95 @@ Each harness was checked once against a planted fault in a copy (an allocator th
 Coverage
 ========
 
-``make coverage`` rebuilds every testbench with Verilator's line and user coverage, runs the whole test list, and reports line and branch coverage of ``rtl/`` from the merged data against the 90% target. It is not part of CI yet.
+``make coverage`` builds every testbench again with Verilator's line and user coverage, runs the selected tests (``TESTS``, the whole list by default) and merges their data with ``verilator_coverage``. ``dv/coverage_report.py`` then reports each file of ``rtl/`` against the 90% target for lines and for branches. The report fails on a line of the data it cannot parse, on a selected test that left no data, on a test that failed and is not a known issue, on data older than ``rtl/``, and on an RTL file with procedural blocks but no data. Coverage is not part of CI.
+
+The figures count what Verilator counts:
+
+- A line is covered when any coverage point on it was hit. Verilator places points in procedural blocks and on conditional operators only, so a continuous assignment without ``?:`` is not measured. ``sr_router.sv``, ``sr_router_3d.sv`` and ``sr_router_4d.sv`` hold only instances and assignments and have no points, and the functions of ``sr_pkg`` get none either.
+- A branch is one arm of an ``if`` (including an ``else`` that is not written) or of a conditional operator. Case items count as lines.
+- Points are merged over instances and over the 3D and 4D parameter sets, so an arm counts as taken when any instance took it. Code in a generate branch that neither build elaborates has no points.
+
+Measured figures
+----------------
+
+The figures below were measured on commit ``ceb66e7``, before the latest changes to the fault path. The whole list has not yet been run under coverage. These figures come from the two steps of ``make coverage`` run on part of the list:
+
+.. code-block:: sh
+
+   SR_COVERAGE=1 SR_BUILD_DIR=build/coverage python3 dv/run_tests.py --jobs 2 <tests>
+   SR_BUILD_DIR=build/coverage python3 dv/coverage_report.py
+
+Every test of ``tb_route_compute``, ``tb_input_port``, ``tb_alloc``, ``tb_output_port``, ``tb_regs`` and ``tb_label_mesh`` was run, 3D and 4D, which is 93 tests, and 91 of them passed. The 34 mesh tests were not run, so ``sr_local_input.sv`` has no data and the report fails on it, and the other files lack whatever only the mesh reaches. The 16 ``route_enum`` tests were not run either, because their testbench holds the model and no RTL. The report also fails on the two tests below, which left no data.
+
+=======================  ============  ========  ==========  ========
+file                     lines         %         branches    %
+=======================  ============  ========  ==========  ========
+``sr_arbiter.sv``        33 of 33      100.0%    6 of 6      100.0%
+``sr_crossbar.sv``       10 of 10      100.0%    2 of 2      100.0%
+``sr_fifo.sv``           14 of 14      100.0%    8 of 8      100.0%
+``sr_input_buffer.sv``   237 of 267    88.8%     88 of 102   86.3%
+``sr_input_port.sv``     44 of 44      100.0%    8 of 8      100.0%
+``sr_input_vc.sv``       159 of 175    90.9%     63 of 80    78.8%
+``sr_label_engine.sv``   270 of 270    100.0%    84 of 84    100.0%
+``sr_local_output.sv``   4 of 4        100.0%    2 of 2      100.0%
+``sr_output_port.sv``    143 of 143    100.0%    26 of 26    100.0%
+``sr_ram_1r1w.sv``       2 of 2        100.0%    2 of 2      100.0%
+``sr_reconfig.sv``       139 of 141    98.6%     43 of 44    97.7%
+``sr_regs.sv``           108 of 108    100.0%    42 of 42    100.0%
+``sr_route_compute.sv``  58 of 58      100.0%    28 of 28    100.0%
+``sr_sw_alloc.sv``       75 of 75      100.0%    9 of 10     90.0%
+``sr_vc_alloc.sv``       62 of 62      100.0%    7 of 8      87.5%
+total                    1358 of 1406  96.6%     418 of 452  92.5%
+=======================  ============  ========  ==========  ========
+
+Two tests failed under coverage. A test that stops on a failure writes no coverage data, so neither is in the figures.
+
+==========================  ====================================================================================
+test                        failure under coverage
+==========================  ====================================================================================
+``label_3d_link_interior``  cycle 1092, router (1,1,1): no word on port 2 for 65 cycles (refresh check, 5 times)
+``out4d_blocked_seed14``    cycle 515: blocked VC 0 holds 13 pool slots, the rule gives 16
+==========================  ====================================================================================
+
+In an ordinary build of the same commit, without coverage, ``out4d_blocked_seed14`` passes, so its failure comes with the coverage build and is not yet explained. ``label_3d_link_interior`` fails there too (cycle 2116, router (2,1,1), no word on port 1 for 65 cycles), so its failure does not come from coverage.
+
+Uncovered code
+--------------
+
+Each group below was read in the RTL and given one of three classes: unreachable in both builds by construction, assertion or simulation-only code, or reachable and not yet tested. No group of the first two classes was found. The allocator arm is a case of its own, a point that Verilator most likely cannot count.
+
+===================  =================  ==============================================================  ==========================
+file                 lines              code                                                            reached by
+===================  =================  ==============================================================  ==========================
+``sr_input_buffer``  286-297, 340-341,  re-route of a waiting head with the new labels                  ``link_down_3d_interior``
+                     360-370, 840
+``sr_input_buffer``  557-561            a void read leaves as a poisoned tail                           ``link_down_every_flit``
+``sr_input_buffer``  703-705, 836-837   rewind and retreat of a head whose output link fell             ``link_down_every_flit``
+``sr_input_buffer``  780-783, 791       a record waiting while the record register is full              ``link_down_3d_interior``
+``sr_input_buffer``  854-857            drain bits outside the idle phase and for an arriving old head  ``link_down_3d_interior``
+``sr_input_vc``      176, 338-343,      a candidate on a fallen port, a worm cut there, truncation      ``link_down_every_flit``
+                     371-390, 478-486   and poison of an arriving worm, the sink state
+``sr_input_vc``      440-443            re-decode of a re-routed head                                   ``link_down_3d_interior``
+``sr_reconfig``      217                join timeout of a router with every link down after reset       none yet, see below
+``sr_reconfig``      177-178            draining falls back to labeling within one epoch                not settled, see below
+``sr_vc_alloc``      37                 local-port arm of ``can_request``                               see the proposed exclusion
+``sr_sw_alloc``      38                 local-port arm of ``can_request``                               see the proposed exclusion
+``sr_local_input``   all                no data                                                         any mesh test
+===================  =================  ==============================================================  ==========================
+
+The first seven groups are reachable and untested by the unit and label tests. The mesh test named is the one whose scenario in the Tests section we expect to reach it, and this is not yet measured, because no mesh test has run under coverage. The join timeout needs a label test that holds every link of one router down from reset for four refresh periods, and no test does that. Draining falls back to labeling only if the labels of one epoch lose stability after the diameter count, and whether the label rule allows that was not worked out, so the group is not classified.
+
+Proposed exclusions
+-------------------
+
+None is applied. One is proposed:
+
+- ``sr_vc_alloc.sv`` line 37 and ``sr_sw_alloc.sv`` line 38, the local-port arm of ``can_request``. The function is called with a constant port number, and we expect that Verilator folds the call for port 0 together with the arm's counter, while the allocator tests drive requests from the local port. This was not confirmed in the generated code, and it should be before the exclusion is added.
+
+Cover points
+------------
+
+The test plan above names no cover points, and neither ``rtl/`` nor ``dv/`` holds a covergroup or a cover property, so the user coverage of these runs has no points (``coverage_report.py`` prints 0 of 0). ``tb_regs`` counts the meeting cases of the register map in its own counters and fails a scenario that misses one of them. No other testbench counts cases, and no script collects these counts. The cover points that the requirements ask for are therefore still to be defined.
 
 Mutants
 =======

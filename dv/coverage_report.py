@@ -1,63 +1,282 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage files of a test run and report line and branch coverage of rtl/."""
 
+import argparse
+import fnmatch
 import glob
 import os
+import re
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import parse_builds, parse_tests  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 TARGET = 90.0
+DATA_HEADER = "# SystemC::Coverage-3"
+
+
+class ParseError(Exception):
+    pass
+
+
+def project_path(name):
+    if not os.path.isabs(name):
+        name = os.path.join(ROOT, name)
+    return os.path.relpath(os.path.normpath(name), ROOT)
+
+
+def is_rtl(path):
+    return path.startswith("rtl" + os.sep)
+
+
+def coverage_tool(*args):
+    command = ["verilator_coverage"] + list(args)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise ParseError(f"{' '.join(command[:3])} ... failed:\n{result.stdout}{result.stderr}")
+
+
+# COVERAGE DATA
+
+def read_points(path):
+    points = []
+    with open(path, errors="strict") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if number == 1:
+                if line != DATA_HEADER:
+                    raise ParseError(f"{path}:1: not a Verilator coverage file: {line!r}")
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            if not match:
+                raise ParseError(f"{path}:{number}: unparsed line {line!r}")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, separator, value = item.partition("\x02")
+                if not separator or not key:
+                    raise ParseError(f"{path}:{number}: unparsed field {item!r}")
+                fields[key] = value
+            for key in ("f", "l", "t"):
+                if key not in fields:
+                    raise ParseError(f"{path}:{number}: point without field {key!r}")
+            if not fields["l"].isdigit():
+                raise ParseError(f"{path}:{number}: line number {fields['l']!r}")
+            fields["count"] = int(match.group(2))
+            fields["path"] = project_path(fields["f"])
+            points.append(fields)
+    return points
+
+
+# LCOV LINES
+
+def read_info(path, lines):
+    current = None
+    branch_records = 0
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            record = raw.rstrip("\n")
+            where = f"{path}:{number}"
+            if record == "end_of_record":
+                if current is None:
+                    raise ParseError(f"{where}: end_of_record outside a source record")
+                current = None
+                continue
+            tag, separator, value = record.partition(":")
+            if not separator:
+                raise ParseError(f"{where}: unparsed line {record!r}")
+            fields = value.split(",")
+            if tag == "TN":
+                continue
+            if tag == "SF":
+                if current is not None:
+                    raise ParseError(f"{where}: SF inside an open source record")
+                current = project_path(value)
+                branch_records = 0
+                continue
+            if current is None:
+                raise ParseError(f"{where}: {tag} outside a source record")
+            if tag == "DA":
+                if len(fields) != 2 or not all(f.isdigit() for f in fields):
+                    raise ParseError(f"{where}: unparsed DA {value!r}")
+                table = lines.setdefault(current, {})
+                line, hits = int(fields[0]), int(fields[1])
+                table[line] = max(table.get(line, 0), hits)
+            elif tag == "BRDA":
+                if len(fields) != 4 or not fields[0].isdigit() or not (fields[3].isdigit() or fields[3] == "-"):
+                    raise ParseError(f"{where}: unparsed BRDA {value!r}")
+                branch_records += 1
+            elif tag == "BRF":
+                if not value.isdigit() or int(value) != branch_records:
+                    raise ParseError(f"{where}: BRF {value!r} against {branch_records} BRDA records")
+            elif tag in ("BRH", "LF", "LH"):
+                if not value.isdigit():
+                    raise ParseError(f"{where}: unparsed {tag} {value!r}")
+            else:
+                raise ParseError(f"{where}: unknown record {record!r}")
+    if current is not None:
+        raise ParseError(f"{path}: last source record has no end_of_record")
+
+
+# TEST LIST
+
+def test_passed(name):
+    log = os.path.join(BUILD, "logs", f"{name}.log")
+    if not os.path.exists(log):
+        return False
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    return f"TEST PASS {name}" in text and "TEST FAIL" not in text and "%Error" not in text
+
+
+def check_data(data, patterns):
+    problems = []
+    known = {t["name"]: t["xfail"] for t in parse_tests(parse_builds())}
+    tests = list(known)
+    if patterns:
+        tests = [t for t in tests if any(fnmatch.fnmatch(t, p) for p in patterns)]
+    found = {os.path.basename(path)[:-len(".dat")]: path for path in data}
+    for name in sorted(set(found) - set(tests)):
+        problems.append(f"coverage data of {name}, which is not a selected test")
+    for name in tests:
+        if name not in found:
+            note = "" if test_passed(name) or not os.path.exists(os.path.join(BUILD, "logs", f"{name}.log")) \
+                else ", which failed"
+            problems.append(f"no coverage data from {name}{note}")
+
+    sources = glob.glob(os.path.join(ROOT, "rtl", "*.sv")) + glob.glob(os.path.join(ROOT, "rtl", "*.f"))
+    newest = max(os.path.getmtime(path) for path in sources)
+    for name, path in sorted(found.items()):
+        if os.path.getmtime(path) < newest:
+            problems.append(f"coverage data of {name} is older than rtl/")
+
+    failed = []
+    for name in sorted(found):
+        if name in tests and not test_passed(name):
+            if known[name]:
+                failed.append(name)
+            else:
+                problems.append(f"{name} did not pass under coverage")
+    return problems, failed
+
+
+# REPORT
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
 
 
 def main():
-    data = sorted(glob.glob(os.path.join(BUILD, "coverage", "*.dat")))
+    parser = argparse.ArgumentParser()
+    parser.add_argument("patterns", nargs="*", help="test name patterns, as given to run_tests.py")
+    parser.add_argument("--annotate", action="store_true",
+                        help="also write annotated sources to coverage/annotated in the build folder")
+    options = parser.parse_args()
+
+    folder = os.path.join(BUILD, "coverage")
+    data = sorted(path for path in glob.glob(os.path.join(folder, "*.dat"))
+                  if os.path.basename(path) != "merged.dat")
     if not data:
         print("no coverage data found")
         print("0 passed, 1 failed")
         return 1
-    info = os.path.join(BUILD, "coverage", "merged.info")
-    subprocess.run(["verilator_coverage", "--write-info", info] + data, check=True)
 
-    totals = {}
-    current = None
-    with open(info) as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("SF:"):
-                path = os.path.relpath(line[3:], ROOT)
-                current = path if path.startswith("rtl" + os.sep) else None
-                if current:
-                    totals.setdefault(current, [0, 0, 0, 0])
-            elif current and line.startswith("DA:"):
-                hits = int(line.split(",")[1])
-                totals[current][0] += 1
-                totals[current][1] += hits > 0
-            elif current and line.startswith("BRDA:"):
-                taken = line.split(",")[3]
-                totals[current][2] += 1
-                totals[current][3] += taken not in ("-", "0")
+    problems, failed = check_data(data, options.patterns)
 
-    if not totals:
+    merged = os.path.join(folder, "merged.dat")
+    line_info = os.path.join(folder, "lines.info")
+    branch_info = os.path.join(folder, "branches.info")
+    lines = {}
+    try:
+        # verilator_coverage skips lines it does not know, so every file is read here first
+        for path in data:
+            read_points(path)
+        coverage_tool("--write", merged, *data)
+        coverage_tool("--filter-type", "line", "--write-info", line_info, merged)
+        coverage_tool("--filter-type", "branch", "--write-info", branch_info, merged)
+        read_info(line_info, lines)
+        read_info(branch_info, lines)
+        points = read_points(merged)
+        if options.annotate:
+            coverage_tool("--annotate", os.path.join(folder, "annotated"), "--annotate-all",
+                          "--annotate-min", "1", merged)
+    except (ParseError, OSError, UnicodeDecodeError) as error:
+        print(f"coverage data cannot be read: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    # A branch is one arm in the source, taken when any instance or parameter set took it
+    arms = {}
+    cover_points = {}
+    for point in points:
+        key = (point["path"], point["l"], point.get("n", ""), point.get("o", ""))
+        if point["t"] == "branch":
+            if is_rtl(point["path"]):
+                arms[key] = arms.get(key, 0) + point["count"]
+        elif point["t"] == "user":
+            cover_points[key] = cover_points.get(key, 0) + point["count"]
+        elif point["t"] != "line":
+            problems.append(f"unexpected coverage type {point['t']!r} at {point['path']}:{point['l']}")
+    branches = {}
+    for (path, *_), count in arms.items():
+        hits = branches.setdefault(path, [0, 0])
+        hits[0] += 1
+        hits[1] += count > 0
+    covers = {}
+    for (path, *_), count in cover_points.items():
+        hits = covers.setdefault(path, [0, 0])
+        hits[0] += 1
+        hits[1] += count > 0
+
+    rtl_lines = {path: table for path, table in lines.items() if is_rtl(path)}
+    if not rtl_lines:
         print("no rtl/ source in the coverage data")
         print("0 passed, 1 failed")
         return 1
 
-    lines = hit_lines = branches = hit_branches = 0
-    print(f"{'file':36} {'lines':>14} {'branches':>14}")
-    for path, (found, hit, brf, brh) in sorted(totals.items()):
-        lines += found
-        hit_lines += hit
-        branches += brf
-        hit_branches += brh
-        line_pct = 100.0 * hit / found if found else 100.0
-        branch_pct = 100.0 * brh / brf if brf else 100.0
-        print(f"{path:36} {hit:5}/{found:<5} {line_pct:5.1f}% {brh:5}/{brf:<5} {branch_pct:5.1f}%")
-    line_pct = 100.0 * hit_lines / lines if lines else 0.0
-    branch_pct = 100.0 * hit_branches / branches if branches else 100.0
+    total = [0, 0, 0, 0]
+    print(f"{'file':32} {'lines':>20} {'branches':>20}")
+    for path in sorted(set(rtl_lines) | set(branches)):
+        table = rtl_lines.get(path, {})
+        found = len(table)
+        hit = sum(1 for count in table.values() if count > 0)
+        branch_found, branch_hit = branches.get(path, [0, 0])
+        total[0] += found
+        total[1] += hit
+        total[2] += branch_found
+        total[3] += branch_hit
+        print(f"{path:32} {hit:6} / {found:<5} {percent(hit, found):5.1f}%"
+              f" {branch_hit:6} / {branch_found:<5} {percent(branch_hit, branch_found):5.1f}%")
+    print(f"{'total':32} {total[1]:6} / {total[0]:<5} {percent(total[1], total[0]):5.1f}%"
+          f" {total[3]:6} / {total[2]:<5} {percent(total[3], total[2]):5.1f}%")
+
+    without = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "*.sv"))
+                     if os.path.relpath(path, ROOT) not in rtl_lines)
+    if without:
+        print("no coverage points in: " + ", ".join(without))
+    for path in without:
+        with open(os.path.join(ROOT, path)) as handle:
+            if re.search(r"^\s*always(_ff|_comb|_latch)?\b", handle.read(), re.MULTILINE):
+                problems.append(f"{path} has procedural blocks but no coverage data")
+
+    cover_found = sum(found for found, _ in covers.values())
+    cover_hit = sum(hit for _, hit in covers.values())
+    print(f"user cover points: {cover_hit} of {cover_found} hit")
+    for path, (found, hit) in sorted(covers.items()):
+        print(f"  {path}: {hit} of {found}")
+
+    print(f"{len(data)} coverage files merged")
+    if failed:
+        print("merged data of known-issue tests that did not pass: " + " ".join(failed))
+    for problem in problems:
+        print(f"ERROR {problem}")
+
+    line_pct = percent(total[1], total[0])
+    branch_pct = percent(total[3], total[2])
     print(f"MEASURE coverage lines {line_pct:.1f}% branches {branch_pct:.1f}% (target {TARGET:.0f}%)")
-    ok = line_pct >= TARGET and branch_pct >= TARGET
+    ok = line_pct >= TARGET and branch_pct >= TARGET and not problems
     print(f"{int(ok)} passed, {int(not ok)} failed")
     return 0 if ok else 1
 
