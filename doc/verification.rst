@@ -310,6 +310,19 @@ harness                property                                                 
 
 Each harness was checked once against a planted fault in a copy (an allocator that grants a VC that is not free, a pool share scale of 3, a run that waits for an extra condition), and each failed as it should.
 
+The allocator harness offers a request from an input port to any output port but its own, except on the last plane's hd+ and ld+ ports, where the route rules let a head turn back and leave by the port it arrived on. These are ports 3 and 5 in 3D and ports 5 and 7 in 4D. A local input offers only VC0 of each class.
+
+The results below are from one run of ``make formal`` (its script ``dv/formal/run_formal.sh``) on the present RTL. Run times were taken on a shared, heavily loaded machine.
+
+=======================  ==============  ======================================  ========
+proof                    engine          result                                  run time
+=======================  ==============  ======================================  ========
+``fv_alloc`` 3D          smtbmc, yices   pass, k-induction at depth 4            86 s
+``fv_alloc`` 4D          smtbmc, yices   pass, k-induction at depth 4            270 s
+``fv_output_port``       smtbmc, yices   pass, bounded at 20 cycles              194 s
+``fv_reconfig``          abc pdr         pass, unbounded                         2 s
+=======================  ==============  ======================================  ========
+
 Coverage
 ========
 
@@ -318,7 +331,67 @@ Coverage
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds the one-line faults (deliberate test bugs) for the units whose own tests pass, each applied to a copy and run against the test named in its row by ``make mutants``. ``draw_mutants.py`` draws only lines whose text is unique in their file, so that a row can follow its line when the file changes. Rows whose lines are gone were retired, and their numbers are not reused. Two survivors are waived, each with its reason in ``dv/mutants/waivers.tsv``.
+``dv/mutants/mutants.tsv`` holds the one-line faults (deliberate test bugs) for the units whose own tests pass, each applied to a copy and run against the test named in its row by ``make mutants``. ``draw_mutants.py`` draws only lines whose text is unique in their file and not already in a row, so that a row can follow its line when the file changes. Rows whose lines are gone were retired, and their numbers are not reused. Two survivors are waived, each with its reason in ``dv/mutants/waivers.tsv``.
+
+The route computation was rewritten for the single-fault rules, and the lines of M02 and M03 are gone. Every other row still finds its text exactly once in its file. M44 and M45 were drawn for the route computation with the seed ``route_compute_turn_back``, logged in ``dv/mutants/draws.tsv``, and written to the table before any row was run. The table holds 31 rows, 19 of them on control lines.
+
+Retired rows
+------------
+
+=============  ===============  =========================================================
+row            unit             reason
+=============  ===============  =========================================================
+M02, M03       route compute    line gone
+M12            input buffer     line gone
+M17            input VC         line gone
+M18            registers        does not build
+M23            input VC         line gone
+M31 to M33     output port      line gone
+M40            output port      line gone
+=============  ===============  =========================================================
+
+M22 and M24 to M26 were drawn and left the table before it was committed, and their reasons were not recorded.
+
+Results
+-------
+
+The rows below were run on the present RTL with the runner of ``make mutants`` (``run_mutants.py``, given row numbers, with at most two rows running at once). All 29 rows that were not waived were killed.
+
+=====  ===================  ============================  ============================================================
+row    unit                 test                          result
+=====  ===================  ============================  ============================================================
+M01    route compute        route_compute_random_seed1    killed by an assertion of ``sr_route_compute``
+M04    route compute        route_compute_random_seed1    killed, 777,573 of 2,000,000 routes differ from the model
+M05    route compute        route_compute_random_seed1    killed, 20,992 of 2,000,000 routes differ from the model
+M06    VC allocator         alloc3d_random_seed1          killed, a free output VC with requests and no grant
+M07    VC allocator         alloc3d_random_seed1          killed by ``AllocOnlyFree``
+M08    VC allocator         alloc3d_random_seed1          killed by ``InputVcOneGrant``
+M09    switch allocator     alloc3d_random_seed1          killed, a switch grant without a credit
+M10    switch allocator     alloc3d_spec_eligible_seed1   killed, a speculative head lost the switch to ineligible heads
+M11    switch allocator     alloc3d_random_seed1          killed by ``GrantWhenRequested``
+M13    input port           ip3d_x_random_seed1           killed by ``PoisonedTailWhileDown``
+M14    input port           ip3d_x_random_seed1           killed, a credit driven during reset
+M15    input port           ip3d_x_random_seed1           killed by ``ReleaseUsedSlot``
+M16    input port           ip3d_x_random_seed1           killed, next-hop routes differ from the model
+M19    registers            regs_3d_random_seed1          killed, ``ERRORS`` counted on the wrong port
+M20    registers            regs_3d_random_seed1          killed, a record pop that no write asked for
+M21    registers            regs_3d_random_seed1          killed, the lost-record count reads zero
+M27    reconfig controller  label_3d_small_flap_skewed    killed, ``epoch_change_o`` falls one round early
+M28    reconfig controller  label_3d_small_flap_skewed    killed by ``JoiningEpochsEqual``
+M29    reconfig controller  label_3d_small_flap_skewed    killed, the active epoch changes outside a run
+M30    output port          out3d_random_seed1            killed, ``ovc_free_o`` low on a VC that is not held
+M34    crossbar             out3d_random_seed1            killed by ``OneReaderPerInput``
+M35    local output         out3d_random_seed1            killed, ``ovc_free_o`` of a local VC stuck low
+M36    local output         out3d_random_seed1            killed, ``ovc_free_o`` high on a VC the local port lacks
+M37    local input          backpressure                  waived, not run (``waivers.tsv``)
+M38    local input          backpressure                  killed, a next-hop route that differs from the model
+M39    output port          out3d_cut_seed5               killed, ``ovc_free_o`` high on a held VC
+M41    output port          out3d_cut_seed5               killed, a record that no link fall called for
+M42    input port           link_down_3d_interior         killed by ``PacketRecordSlotFree``
+M43    input port           ip3d_x_random_seed1           waived, not run (``waivers.tsv``)
+M44    route compute        route_compute_random_seed1    killed, 44,896 of 2,000,000 routes differ from the model
+M45    route compute        route_compute_random_seed1    killed, 49,484 of 2,000,000 routes differ from the model
+=====  ===================  ============================  ============================================================
 
 Not yet done
 ============

@@ -11,6 +11,7 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+DRAWS = os.path.join(ROOT, "dv", "mutants", "draws.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fixed operator list, tried in this order from a row-dependent start
@@ -69,13 +70,17 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test")
     parser.add_argument("files", nargs="+")
+    parser.add_argument("--seed", help="shuf seed, the unit name when not given")
     options = parser.parse_args()
+    seed = options.seed or options.unit
 
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             rows = [line.rstrip("\n").split("\t") for line in handle][1:]
+    # A row's line may have moved since its draw, so its text marks it taken too
     taken = {(row[2], row[3]) for row in rows}
+    taken_text = {(row[2], row[5]) for row in rows}
 
     control, data = [], []
     for path in options.files:
@@ -86,7 +91,8 @@ def main():
         for text in lines:
             counts[text.strip()] = counts.get(text.strip(), 0) + 1
         for number, text in enumerate(lines[:assertion_start(lines)], 1):
-            if candidate(text) and counts[text.strip()] == 1 and (path, str(number)) not in taken:
+            if candidate(text) and counts[text.strip()] == 1 and (path, str(number)) not in taken \
+                    and (path, text.strip()) not in taken_text:
                 (control if CONTROL.search(text) else data).append(f"{path}:{number}")
 
     def draw(pool, count):
@@ -98,7 +104,7 @@ def main():
             with open(pool_file, "w") as handle:
                 handle.write("\n".join(pool) + "\n")
             with open(source_file, "wb") as handle:
-                handle.write(hashlib.sha256(options.unit.encode()).digest() * 4096)
+                handle.write(hashlib.sha256(seed.encode()).digest() * 4096)
             result = subprocess.run(
                 ["shuf", "-n", str(count), f"--random-source={source_file}", pool_file],
                 capture_output=True, check=True)
@@ -111,6 +117,7 @@ def main():
 
     # Rows that left the table keep their numbers retired
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
+    first_id = next_id
     with open(TABLE, "a") as handle:
         if not rows:
             handle.write("\t".join(COLUMNS) + "\n")
@@ -125,6 +132,12 @@ def main():
             handle.write("\t".join([f"M{next_id:02d}", options.unit, path, number, kind,
                                     text.strip(), new.strip(), options.test]) + "\n")
             next_id += 1
+
+    # Every draw is logged with its seed so that it can be repeated
+    with open(DRAWS, "a") as handle:
+        drawn = f"M{first_id:02d} to M{next_id - 1:02d}" if next_id > first_id else "none"
+        handle.write("\t".join([seed, options.unit, str(options.count), options.test,
+                                 " ".join(options.files), drawn]) + "\n")
     return 0
 
 

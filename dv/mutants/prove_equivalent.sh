@@ -10,7 +10,7 @@ old=$(cut -f6 <<<"$row")
 new=$(cut -f7 <<<"$row")
 [ "$file" = rtl/sr_route_compute.sv ] || { echo "$id: only route-computation rows are proved here"; exit 1; }
 
-work=$root/build/mutants/$id-eqy
+work=${SR_BUILD_DIR:-$root/build}/mutants/$id-eqy
 rm -rf "$work"
 mkdir -p "$work"
 OLD="$old" NEW="$new" python3 - "$root/$file" "$work/sr_route_compute.sv" <<'PY'

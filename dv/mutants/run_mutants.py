@@ -11,7 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 MAX_WAIVED = 2
-WORK = os.path.join(ROOT, "build", "mutants")
+WORK = os.path.join(os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build")), "mutants")
 
 
 def run(row):

@@ -72,7 +72,9 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
 
-`make formal` proves one-hot allocation (unbounded), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). The proofs and their sizes are in `doc/verification.rst`.
+`make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+ and ld+ ports), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). All four proofs pass on this version. The proofs, their sizes and run times are in `doc/verification.rst`.
+
+`make mutants` runs the 31 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 29 were run on this version and every one was killed. The results are in `doc/verification.rst`.
 
 The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. `make synth` was run on this version before the last change to the output port, which holds the port one cycle longer after a link drop. An earlier run, with 44 history entries per output port searched in one cycle, missed setup by 205 ps on the path from `link_up_i` into that history. Layout (`make pnr`) is not set up.
 
