@@ -67,6 +67,7 @@ module tb_label_mesh
   sr_sb_word_t                                  own_word     [NumNodes];
   sr_sb_word_t     [NumNetPorts-1:0]            kept_word    [NumNodes];
   logic            [   NumPorts-1:0]            port_up      [NumNodes];
+  logic                                         started      [NumNodes];  // epoch start in this cycle
 
   // Each pair is wired as in the router's fault control section
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
@@ -107,6 +108,8 @@ module tb_label_mesh
         .port_up_o      (port_up[n]),
         .label_o        (own_label)
     );
+
+    assign started[n] = epoch_start;
 
     sr_reconfig #(
         .Cfg(Cfg)
@@ -161,6 +164,7 @@ module tb_label_mesh
     logic [15:0] rx_epochs    [NumNodes][NumNetPorts];     // epochs heard since this end rose
     longint      rx_at        [NumNodes][NumNetPorts];
     longint      tx_at        [NumNodes][NumNetPorts];     // last valid word on the pins
+    longint      start_at     [NumNodes];                  // last epoch start
     sr_sb_word_t adv_word     [NumNodes];                  // last word sent on any live port
     longint      adv_at       [NumNodes];
 
@@ -847,7 +851,8 @@ module tb_label_mesh
           since = tx_at[n][p-1];
           if (end_rise[n][p-1] > since) since = end_rise[n][p-1];
           if (first_run[n] > since) since = first_run[n];
-          if (ran[n] && cycle - since > Refresh)
+          // A start pauses sends for three cycles, and a refresh due then goes out after them
+          if (ran[n] && cycle - since > Refresh + ((start_at[n] >= since) ? 3 : 0))
             check_soft(0, "refresh", $sformatf("%s: no word on port %0d for %0d cycles", node_text(n), p, cycle - since));
           continue;
         end
@@ -972,6 +977,7 @@ module tb_label_mesh
         if (view_now[n] != view_prev[n]) view_change_at[n] = cycle;
       end
       #1;
+      for (int unsigned n = 0; n < NumNodes; n++) if (started[n] === 1'b1) start_at[n] = cycle;
       for (int unsigned n = 0; n < NumNodes; n++) if (!in_reset[n]) track_epoch(n);
       for (int unsigned n = 0; n < NumNodes; n++) check_router(n);
       check_records();
@@ -1793,6 +1799,7 @@ module tb_label_mesh
         view_now[n] = '0;
         view_prev[n] = '0;
         view_change_at[n] = -1;
+        start_at[n] = -1;
         for (int p = 0; p < int'(NumNetPorts); p++) begin
           end_up[n][p] = 0;
           end_rise[n][p] = -1;
