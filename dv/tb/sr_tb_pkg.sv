@@ -1035,10 +1035,15 @@ package sr_tb_pkg;
     // epoch is merged into that epoch, because the router starts it too
     // A router can start an epoch before its first word of it goes out, so
     // the merge is undone when one of the trigger routers starts a newer
-    // epoch within a few cycles.
+    // epoch within a few cycles. The two ends of a link can see it rise up to
+    // LinkSkew cycles apart, and the end that saw it first may already have
+    // started the newest epoch for it, so a change that closely follows the
+    // start is merged as well.
     function void fault_changed(int unsigned trigger_nodes[$]);
       foreach (trigger_nodes[i])
-        if (advertised[trigger_nodes[i]] != newest_epoch && cycle - epoch_start_cycle[newest_epoch] < 400) begin
+        if ((advertised[trigger_nodes[i]] != newest_epoch ||
+             cycle - epoch_start_cycle[newest_epoch] <= longint'(SrCfg3d.LinkSkew)) &&
+            cycle - epoch_start_cycle[newest_epoch] < 400) begin
           unmerged_map = epoch_map[newest_epoch];
           merged_epoch = newest_epoch;
           merge_cycle = cycle;
