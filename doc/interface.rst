@@ -391,6 +391,8 @@ Where requests meet on one resource the outcome is as follows.
 - The two classes at the local port never share a resource. Each has its own input VC, output VC and eject queue.
 - A body flit and a head of another VC want one input port's read: the input stage of the switch allocator picks one per cycle, normal before speculative.
 
+A network input port requests its own port only as the last plane's hd+ or ld+ port, where the route function reverses a hop (steps 2, 5 and 8), and the allocators accept no other request back to the arrival port. The local input requests the local port for a packet sent to its own node.
+
 Epochs, link down and records
 =============================
 

@@ -27,7 +27,7 @@ testbench                 what it does
 
 The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried (or of its re-route under an epoch that can still be in the mesh), the link VC follows the VC tables, the rewritten route equals the model's route for the next router under the labels of the header's epoch, and the other header fields are unchanged. The model's route for the next router takes the link VC as its arrival VC. A re-route keeps the head's arrival port and VC and clears ``suspect`` when the head's epoch is older than the one it is re-routed under.
 
-A rewritten route that is a failure is accepted only where the Selection section allows it, in idle or for a head re-routed at that router. The monitor takes each router's phase from its sideband words, whose stability count is the diameter only in draining and idle. A re-route that gives the carried route back cannot be told apart from no re-route, and re-routes happen only in draining or idle, so a failure route is accepted when the head was seen re-routed at that router or the router's words showed draining or idle at some time since the head left the router before it. The check therefore catches a failing candidate taken while the router labeled throughout, but not one taken in draining by a head that was never re-routed. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+A rewritten route that is a failure is accepted only where the Selection section allows it, in idle or for a head re-routed at that router. The monitor takes each router's phase from its sideband words, whose stability count is the diameter only in draining and idle. A re-route that gives the carried route back cannot be told apart from no re-route, and re-routes happen only in draining or idle, so a failure route is accepted when the head was seen re-routed at that router or the router's words showed draining or idle at some time since the head left the router before it. The check therefore catches a failing candidate taken while the router labeled throughout, but not one taken in draining by a head that was never re-routed. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. The monitor gives each epoch the fault map of the cycle its first word appeared, and adds a fault change to the newest epoch when a router at that change has not yet advertised the epoch, or when the change comes within ``LinkSkew`` cycles of the epoch's start, because the end of a link that saw it rise first may already have started that epoch for it. A merge is undone when a router at that change starts a newer epoch within 20 cycles. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
@@ -171,11 +171,13 @@ accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 3D seed 21 before      0.196   0.298   0.396   0.356   0.342   0.312   0.346   0.322
 3D seed 22 before      0.202   0.299   0.407   0.353   0.332   0.308   0.289   0.360
-3D seed 21             0.196   0.299   0.398   0.434   0.462   0.438   0.434   0.441
-3D seed 22             0.202   0.298   0.401   0.441   0.448   0.419   0.424   0.405
+3D seed 21 earlier     0.196   0.299   0.398   0.434   0.462   0.438   0.434   0.441
+3D seed 22 earlier     0.202   0.298   0.401   0.441   0.448   0.419   0.424   0.405
+3D seed 21             0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
+3D seed 22             0.199   0.297   0.372   0.339   0.371   0.360   0.340   0.350
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 
-The rows marked before were measured before the sender's limit on each VC's pool share and the choice between equal candidates by output VC state. The other rows are the present design (``make test``, ``uniform_3d_seed21`` and ``uniform_3d_seed22``). The limit removes most of the collapse past saturation and lifts the peak from about 0.40 to about 0.45, but the 3D target of 0.60 is still missed. The 4D tests have no target and are listed in the README.
+The rows marked before were measured before the sender's limit on each VC's pool share and the choice between equal candidates by output VC state, and the rows marked earlier with both but before the single-fault route rules. The last two rows are the present design (``make test``, ``uniform_3d_seed21`` and ``uniform_3d_seed22``). The limit removes most of the collapse past saturation and lifts the peak from about 0.40 to about 0.45. The single-fault route rules take some of the fault-free mesh's routing freedom away and lower the peak to about 0.37. A run of ``uniform_3d_seed21`` on a copy of the design and the model without the face rule peaked at 0.396, so the face rule accounts for about 0.03 of that drop, and the rest has not been traced. The 3D target of 0.60 is missed. The 4D tests have no target and are listed in the README.
 
 The 3D figures are fractions of the bisection bound of 1 flit per node per cycle.
 
@@ -213,7 +215,7 @@ From 0.45 on some input buffer has its whole pool in use and the accepted rate s
 Limiting resource
 -----------------
 
-The cut is not what saturates. Its channels carry 0.45 flits per cycle at the peak and could carry one. The rate is set by how fast a single worm moves:
+The cut is not what saturates. Before the single-fault route rules its channels carried 0.45 flits per cycle at the peak and could carry one. The rate is set by how fast a single worm moves:
 
 - A VC can have at most 18 flits outstanding when it streams alone on a link, and 12, 9 or 7 to 8 when two, three or four VCs stream together (Credits section of the specification). Over the 27-cycle loop a worm therefore moves at most 0.67, 0.44, 0.33 or 0.28 flits per cycle, and a 9-flit packet holds its output VC for 14 to 32 cycles before any blocking downstream.
 - An output VC serves one packet at a time, so heads queue behind these slow worms. That is the head excess of 20 to 30 cycles per hop from 0.50 on, and every waiting head keeps its own flits and those behind it in the buffer, which shows up upstream as credit stalls.
@@ -233,7 +235,7 @@ three faulty nodes     0.198   0.276   0.201   0.214   0.255   0.214   0.250   0
 no faults, seed 21     0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 
-The peak with three faulty nodes is 0.276 at an offered load of 0.30, so the target of 0.45 is missed. ``uniform_3d_seed22`` peaks at 0.372. Versions before the single-fault route rules gave 0.300, 0.462 and 0.448 in the same three tests. We did not measure which later change lowered them.
+The peak with three faulty nodes is 0.276 at an offered load of 0.30, so the target of 0.45 is missed. ``uniform_3d_seed22`` peaks at 0.372. Versions before the single-fault route rules gave 0.300, 0.462 and 0.448 in the same three tests. The fault-free drop is discussed under Throughput above.
 
 To find the limit we ran ``three_faulty_nodes_3d`` once more with temporary counters at the router ports: flits and held cycles per output VC, cycles in which each head asked for an output VC, hops away from the destination and sunk packets. The counters are not part of the RTL, and the run gave the same accepted rates up to 0.60, where it was stopped. At an offered load of 0.30 they show the following.
 
@@ -416,6 +418,8 @@ test                        failure under coverage
 
 In an ordinary build of the same commit, without coverage, ``out4d_blocked_seed14`` passes, so its failure comes with the coverage build and is not yet explained. ``label_3d_link_interior`` fails there too (cycle 2116, router (2,1,1), no word on port 1 for 65 cycles), so its failure does not come from coverage.
 
+The refresh check of ``tb_label_mesh`` was stricter than the specification, which lets a refresh that falls in the three-cycle send pause of an epoch start go out after it. The check now allows that pause when a start fell in the gap, and ``label_3d_link_interior`` passes in ``make test``.
+
 Uncovered code
 --------------
 
@@ -522,6 +526,6 @@ M45    route compute        route_compute_random_seed1    killed, 49,484 of 2,00
 Not yet done
 ============
 
-- The local input has no testbench of its own. Its mutant rows are caught by mesh tests.
+- The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
 - The layout (``make pnr``) is not set up.

@@ -62,13 +62,13 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 |---|---|---|---|
 | head latency port to port, idle mesh | 4 cycles | 4 cycles from every input of an interior router, local included, 3D and 4D | `make test` (`mesh_latency_3d`, `mesh_latency_4d`) |
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
-| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.462 (seed 21) and 0.448 (seed 22) of the bound, at an offered load of 0.50 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
-| the same with three faulty nodes | at least 0.45 | peak 0.300 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
-| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 331, 348 and 356 cycles for interior, edge and corner links in 3D, 264, 301 and 435 in 4D, 206 to 511 cycles in the other fault tests, 223 to 363 cycles after one router's reset | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests, `router_reset_alone_*`) |
-| packets lost when a link goes down | only those that occupied the link, each reported | 0 to 2 lost and 1 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
+| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.367 (seed 21) and 0.372 (seed 22) of the bound, at offered loads of 0.45 and 0.40 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
+| the same with three faulty nodes | at least 0.45 | peak 0.276 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
+| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 531, 449 and 656 cycles for interior, edge and corner links in 3D, 451, 486 and 603 in 4D, 206 to 523 cycles in the other fault tests, 241 to 407 cycles after one router's reset | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests, `router_reset_alone_*`) |
+| packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 3 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
-| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.577 and 0.574 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +160 ps at the slow corner, hold +1 ps at the fast corner, 376,863 cells | `make synth` |
+| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.442 and 0.444 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +38 ps at the slow corner (switch allocator to its output arbiter), hold +1 ps at the fast corner, 376,585 cells | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
 
@@ -76,15 +76,19 @@ The label and epoch protocol was model-checked in rumur before its RTL: the mess
 
 `make mutants` runs the 31 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 29 were run on this version and every one was killed. The results are in `doc/verification.rst`.
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. `make synth` was run on this version before the last change to the output port, which holds the port one cycle longer after a link drop. An earlier run, with 44 history entries per output port searched in one cycle, missed setup by 205 ps on the path from `link_up_i` into that history. Layout (`make pnr`) is not set up.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. `make synth` was run on this version's RTL. Layout (`make pnr`) is not set up.
 
 ## Known issues
 
-- The 3D throughput target is missed: the peak accepted throughput is 0.462 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). The cut channels carry about 0.45 flits per cycle. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate (analysis under "Limiting resource" in `doc/verification.rst`).
-- With three faulty nodes the peak was 0.300 per live node against 0.45 (`three_faulty_nodes_3d`).
+- The 3D throughput target is missed: the peak accepted throughput is 0.367 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). Before the single-fault route rules it was 0.462, and the 4D peak was 0.577 against 0.442 now. The rules remove routing freedom on the fault-free mesh (the face rule and the top row detour of the specification). A run of `uniform_3d_seed21` on a copy of the design and the model without the face rule peaked at 0.396, so the face rule costs about 0.03 and the rest of the drop has not been traced. Before those rules the cut channels carried about 0.45 flits per cycle. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate (analysis under "Limiting resource" in `doc/verification.rst`).
+- With three faulty nodes the peak is 0.276 per live node against 0.45 (`three_faulty_nodes_3d`). Load gathers on the links of the six live central routers, which carry the last plane's traffic around the two central faults, and 82% of heads have one candidate there, so the two changes of candidate choice that were tried did not close the gap ("Three faulty nodes" in `doc/verification.rst`).
 - A packet already under way when a single link fails is lost in the face case of the specification, where it sits in the last plane on the far ld face, reached by an ld+ hop, with its destination across the failed hd link. The model's enumeration loses 16 packet states in 3D and 27 in 4D (`route_enum_3d_transition`, `route_enum_4d_transition`). Such a packet is sunk and reported, which the requirement does not allow.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
 - A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
-- The local input has no testbench of its own, and coverage is not measured in CI.
+- No test brings a neighbor's unstable word to the route computation, so the lookahead-word rule of design review E10 is argued, not shown. Its draining clause can still take a word of a neighbor that restarted the same epoch from scratch (review row H6, open).
+- No test makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). Both rules are checked by assertions in every test.
+- Node removal can report completion while an output port still holds unconfirmed records that the controller has not yet taken (noted in the review of the held port, not worked in detail).
+- The monitor of the mesh testbench follows epochs by heuristics. A link that rises at its two ends a few cycles apart around the start of an epoch is counted in that epoch.
+- The local input has no testbench of its own. Coverage is not part of CI and has been measured only for the unit and label tests (96.6% of lines and 92.5% of branches of the files they reach). `out4d_blocked_seed14` fails in the coverage build only, which is not explained, and the test plan names no cover points yet.
