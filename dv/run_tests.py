@@ -72,17 +72,26 @@ def build_one(name, spec, jobs):
     args = []
     for word in spec["args"]:
         args.append(word)
+    # Verilator's hierarchical makefile gives the block's Verilation one rule with two
+    # targets, which a parallel make can run twice at once, so the two runs overwrite each
+    # other's output and the top links against a broken block library. Hierarchical builds
+    # therefore make with one job and keep the parallel Verilation.
+    if "--hierarchical" in args:
+        parallel = ["--verilate-jobs", str(jobs), "--build-jobs", "1"]
+    else:
+        parallel = ["-j", str(jobs)]
     command = [VERILATOR, "--binary", "--timing", "--assert", "-Wno-fatal",
                "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                "--x-initial", "unique", "--top-module", spec["top"],
-               "-Mdir", outdir, "-o", "sim", "-j", str(jobs),
-               "-CFLAGS", "-O1"] + args
+               "-Mdir", outdir, "-o", "sim"] + parallel + ["-CFLAGS", "-O1"] + args
     if COVERAGE:
         command += ["--coverage-line", "--coverage-user"]
     log = os.path.join(BUILD, "logs", f"build_{name}.log")
-    # The hierarchical mesh builds now and then fail in Verilator's own make
-    # step under load and pass when run again, so a failed build gets one retry
+    # A failed build is tried once more from an empty folder, and its log keeps both runs
     for attempt in range(2):
+        if attempt:
+            shutil.rmtree(outdir, ignore_errors=True)
+            os.makedirs(outdir, exist_ok=True)
         with open(log, "a" if attempt else "w") as handle:
             result = subprocess.run(command, cwd=ROOT, stdout=handle,
                                     stderr=subprocess.STDOUT)
