@@ -234,34 +234,35 @@ The last plane is P1 in 3D and P2 in 4D. The subnetwork of a packet is its plane
 Route function
 --------------
 
-The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), the VC of its class on which it arrives (VC0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. A route reverses the hop it arrived on only in the return after the top row detour (steps 2 and 5) and in a deroute at the ld = 0 face (step 8). Plane numbers beyond the build's last plane and destinations outside the extent are not used.
+The route for router ``c`` is a function of ``c``, the port ``a`` on which the packet arrives at ``c`` (port 0 for an injected packet), the VC of its class on which it arrives (VC0 for an injected packet), whether the packet is fresh (injected, or re-routed from scratch), the destination, the plane, network and ``suspect`` flag of the route the packet carried before ``c`` (unused for a fresh packet, whose flag is clear), the ordered bit, the extent straps, and the ``usable`` and ``alive`` masks that ``c`` advertises (see Sideband). Freshness and the arrival port are independent inputs. Offsets are ``off[d] = dst[d] - c[d]``. A port ``q`` exists when it is a network port and the neighbor along ``q`` lies inside the mesh. A hop on ``q`` in subnetwork ``s`` is usable when ``q`` exists, ``q`` is not ``a``, and either the ``usable[s]`` bit for ``q``'s direction in ``s``'s plane (ld+, ld-, hd+ or hd-) is set or the neighbor on ``q`` is the destination and bit ``q - 1`` of ``alive`` is set. A route reverses the hop it arrived on only in the return after an hd- hop of the plane before the last (steps 2 and 5) and in the deroute turn of step 8. Plane numbers beyond the build's last plane and destinations outside the extent are not used.
 
-The last plane's hd dimension (y in 3D, z in 4D) is also the hd dimension of the plane before it. Its top row is the set of nodes with ``c[hd] = extent[hd]`` for that dimension, and an ld face of the last plane is the set of nodes with ``c[ld] = 0`` or ``c[ld] = extent[ld]`` for the last plane's ld dimension (z in 3D, w in 4D).
+The last plane's hd dimension (y in 3D, z in 4D) is also the hd dimension of the plane before it. Its top row is the set of nodes with ``c[hd] = extent[hd]`` for that dimension, and an ld face of the last plane is the set of nodes with ``c[ld] = 0`` or ``c[ld] = extent[ld]`` for the last plane's ld dimension (z in 3D, w in 4D). We call the face with ``c[ld] = extent[ld]`` the far face, and the destinations in the top row on the far face the far top corner.
 
 The steps below give the route exactly. The testbench reference model implements them and the scoreboard compares every route field the router writes.
 
 1. Arrival. When every offset is zero the route is candidate 0 = port 0, with the plane, network and ``suspect`` of the route before ``c`` (P0, inc and clear for a fresh packet).
 2. Plane. A fresh packet starts entering P0. Otherwise it starts in its plane and network. Then, repeated until the plane stays:
 
-   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork (when entering, the subnetwork of the network that the sign of ``off[y]`` selects). Otherwise the packet enters P1, except for the top row detour below.
+   - P0 stays while ``off[x]`` is not zero. With ``off[x]`` zero it stays only for a y-only remainder (every offset but y zero) that lies in its network's direction (y+ for inc, y- for dec, any sign when entering) and whose hd hop is usable in its subnetwork (when entering, the subnetwork of the network that the sign of ``off[y]`` selects). Otherwise the packet enters P1, except for the far face run and the top row detour below.
    - 3D P1 always stays.
-   - 4D P1 stays while ``off[y]`` is not zero. Otherwise the packet enters P2, except for the top row detour below. 4D P2 always stays.
-   - Top row detour. A packet that would enter the last plane at ``c`` in the top row with ``off[hd]`` zero and ``off[ld]`` not zero (last plane's dimensions) stays instead in the plane before it (3D P0, 4D P1) in its dec network, when the hd- hop from ``c`` is usable in that plane's dec subnetwork. Its only candidate is that hd- hop. When the hop is not usable, the packet enters the last plane.
+   - 4D P1 stays while ``off[y]`` is not zero. Otherwise the packet enters P2, except for the far face run and the top row detour below. 4D P2 always stays.
+   - Far face run. A packet in the plane before the last (3D P0, 4D P1) whose own ld offset is zero, whose destination lies on the far face and whose ``off[hd]`` is negative stays in that plane when it is entering it or is in its dec network, and the hd- hop is usable in that plane's dec subnetwork. It makes its hd- hops there and enters the last plane in the destination's row, where a dead ld link is passed by escape E2. Inside the last plane's dec network every way to a far face destination can be cut by one link fault with no way around but back along the arrival hop.
+   - Top row detour. A packet that would enter the last plane at ``c`` with ``off[ld]`` not zero (last plane's dimensions) stays instead in the plane before it in its dec network when ``c`` is in the top row with ``off[hd]`` zero, or when its destination is the far top corner and ``c[hd] = extent[hd] - 1``. The hd- hop from ``c`` must be usable in that plane's dec subnetwork. Its only candidate is that hd- hop. When the hop is not usable, the packet enters the last plane. A packet for the far top corner thus enters the last plane at most two rows below the top.
 
 3. Network. A packet entering a plane takes inc when ``off[hd] > 0`` and dec when ``off[hd] < 0``. When ``off[hd]`` is zero it takes the network whose escape exists at ``c``: in a plane that is not the last, dec when ``c[hd] > 0`` and inc otherwise; in the last plane, inc when ``c[hd] < extent[hd]`` and dec otherwise. A packet on the top row detour takes dec. A packet that stays in the last plane's inc network with ``off[hd] < 0`` moves to dec, because it came through escape E2.
 4. Destination check. When the destination is the neighbor of ``c`` on port ``q`` and bit ``q - 1`` of ``alive`` is clear, the destination has been seen dead from one of its neighbors. If ``suspect`` was already set, the route is a failure. Otherwise the route sets ``suspect`` and routing goes on, so a destination behind one dead link is reached from another side. ``suspect`` stays set for the rest of the packet's path. The port ``q`` can be the arrival port. Because every neighbor of a dead node sees it dead, a packet for a dead node is sunk at the latest when it reaches the second of them, and earlier where no candidate is left.
 5. Hops. In plane ``p`` and network ``n`` with subnetwork ``s``, the ld hop is ld+ or ld- by the sign of ``off[ld]`` (none when zero). The hd hop is hd+ for inc when ``off[hd] > 0`` and hd- for dec when ``off[hd] < 0`` (none otherwise). Let ``uL`` and ``uH`` say that these hops exist and are usable in ``s``, with two changes:
 
-   - Return. In the last plane's inc network a packet that arrived on the hd+ port (it came down by the top row detour) may take the hd+ hop back on that port, so ``a`` is not excluded for the hd hop.
+   - Return. In the last plane's inc network a packet that arrived on the hd+ port (it came down by the top row detour or a far face run) may take the hd+ hop back on that port, so ``a`` is not excluded for the hd hop or for escape E2.
    - Hold. A 4D packet that arrives at ``c`` on an x port on VC0 of its class, so it was in P0's inc network before ``c``, and enters P1's inc network with ``off[y] < 0`` (it came through escape E1) has ``uL`` false at ``c``. The hold is keyed on the arrival, not on the route carried, so a re-route at ``c`` keeps it. A y- hop on VC0 right after an x hop on VC0 would close the cycle x VC0, y- VC0, x VC1, y+ VC0, so the packet leaves ``c`` by z+ (hd hop or escape E1) and corrects y after it.
 
-6. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one.
-7. Face rule, in the last plane only. When both hops exist, ``uL`` and ``uH`` hold, ``|off[ld]| = 1`` and the ld hop leads onto an ld face, the ld hop is not offered (``uL`` becomes false) unless the guard would refuse the hd hop, that is unless ``|off[hd]| = 1`` and either the network is dec or ``c[hd] + 1 = extent[hd]``. A packet on a face that arrived there by an ld hop can only deroute back the way it came, so on the fault-free mesh no packet steps onto a face while hd offset remains, except where the guard leaves no other choice.
+6. Guard. When both hops exist, ``|off[hd]| = 1`` (the hd hop zeroes the hd offset) and ``uL`` holds, the hd hop is offered only when the node it leads to, ``c'``, has an escape in ``p`` and ``n``. In a plane that is not the last, inc needs ``c'[hd] < extent[hd]`` and dec needs ``c'[hd] > 0``. In the last plane, inc needs ``c'[hd] < extent[hd]`` and dec never has one. In addition, in the inc network of the last plane and of the plane before it, a packet for the far top corner is not offered the hd hop while ``uL`` holds and ``off[hd]`` is 1 or 2, so it stays two rows below the top until its ld offset is zero.
+7. Face rule, in the last plane only. When both hops exist, ``uL`` and ``uH`` hold, ``|off[ld]| = 1`` and the ld hop leads onto an ld face, the ld hop is not offered (``uL`` becomes false) unless the guard would refuse the hd hop, that is unless ``|off[hd]| = 1`` and either the network is dec or ``c[hd] + 1 = extent[hd]``, or the packet is bound for the far top corner with ``off[hd] = 2``. A packet on a face that arrived there by an ld hop can only deroute back the way it came, so on the fault-free mesh no packet steps onto a face while hd offset remains, except where the guard leaves no other choice.
 8. Candidates, in this order:
 
    - Top row detour (step 2): the hd- hop.
    - Both hops exist: the ld hop when ``uL``, then the hd hop when ``uH`` and the guard allows it. In the last plane's dec network the hd hop is offered only when ``uL`` is false.
-   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable. At a node with ``c[ld] = 0`` the arrival port is not excluded for the deroute, so a packet that stepped onto that face by an ld- hop can turn back when the hd link ahead of it fails. In either network the ld channels of one row then turn back only at that face, so they form no cycle. The same turn at the other face would close one.
+   - Only the hd hop exists: the hd hop when ``uH``. Otherwise, in the last plane only, a deroute (the paper's Section 4 rule): ld+ when usable, then ld- when usable. At a node with ``c[ld] = 0`` the arrival port is not excluded for the deroute, so a packet that stepped onto that face by an ld- hop can turn back when the hd link ahead of it fails. The inc network's row ``c[hd] = extent[hd] - 2`` is the exception. There the arrival port is not excluded at the far face instead, and it is excluded at ``c[ld] = 0``, so a packet that stepped onto the far face on its way to the far top corner can turn back. The ld channels of one row of one network then turn back at one face only, so they form no cycle. The same turn at both faces of a row would close one.
    - Only the ld hop exists: the ld hop when ``uL``. Otherwise, when ``off[hd]`` is zero: escape E1 in a plane that is not the last (one hd hop in the network's direction), or escape E2 in the last plane's inc network (one hd+ hop). The escape hop must be usable.
 
    ``equal`` is set exactly when two candidates are offered in the last plane's inc network or by a deroute.
@@ -270,14 +271,15 @@ The steps below give the route exactly. The testbench reference model implements
 
 Candidate ports that are not valid are zero. Every route, a failure included, carries ``p`` and ``n`` as its ``plane`` and ``net``, except the arrival route of step 1, and carries ``suspect``.
 
-The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``. The top row detour is an hd- hop of the plane before the last (3D y- on VC0, 4D z- on VC0), and its return an hd+ hop of the last plane's inc network (3D y+ on VC1, 4D z+ on VC1), so the detour adds no dependency from a later plane to an earlier one.
+The output VC of candidate ``q`` is the table's VC for plane ``p``, network ``n`` and the dimension of ``q``. The top row detour and the far face run are hd- hops of the plane before the last (3D y- on VC0, 4D z- on VC0), and the return after them an hd+ hop of the last plane's inc network (3D y+ on VC1, 4D z+ on VC1), so they add no dependency from a later plane to an earlier one.
 
-Every epoch's routing function is a subset of one fixed superset: these planes, networks and VC tables plus the deroutes (with their turn at the ld = 0 face), the escapes, the top row detour and its return. Its channel dependency graph is acyclic, and labels only prune it. Apart from the dead-end term of the ``usable`` masks (see Sideband), the edge rules of steps 2, 5 and 7 do not depend on faults, so a packet routed under older labels is never where the newer rules would have kept it away from.
+Every epoch's routing function is a subset of one fixed superset: these planes, networks and VC tables plus the deroutes (with their turn at one face per row and network), the escapes, the far face run, the top row detour and the return after them. Its channel dependency graph is acyclic, and labels only prune it. The far face run and the detour add hops only from the plane before the last to the last plane's inc network, the direction the plane order already allows. Apart from the dead-end term of the ``usable`` masks (see Sideband), the edge rules of steps 2, 5 and 7 do not depend on faults, so a packet routed under older labels is never where the newer rules would have kept it away from.
 
 These rules cost some of the fault-free mesh's routing freedom:
 
-- A packet whose source and destination both lie in the top row and differ along the last plane's ld is routed two hops over the Manhattan distance (192 of 4,032 pairs of the 4x4x4 mesh, 486 of 6,480 of the 3x3x3x3 mesh). Every other pair stays minimal.
-- The face rule removes the ld choice of the last plane's inc network where the ld hop would reach a face early. Counted over every pair, the fault-free meshes offer 11,408 distinct minimal or detour paths in 3D and 13,144 in 4D, against 12,512 and 13,704 before these rules. Dropping the old P0 restriction on E1 in 4D gives some of that back.
+- A packet whose source and destination both lie in the top row and differ along the last plane's ld is routed two hops over the Manhattan distance (144 of 4,032 pairs of the 4x4x4 mesh, 324 of 6,480 of the 3x3x3x3 mesh, not counting the far top corner).
+- A packet for the far top corner from a source off the far face is routed two hops over the Manhattan distance from the row below the top and four from the top row (96 pairs in 3D, 324 in 4D). Every other pair stays minimal.
+- The face rule removes the ld choice of the last plane's inc network where the ld hop would reach a face early, and the far face run removes the last plane's choice for dec packets bound for the far face. Counted over every pair, the fault-free meshes offer 11,036 distinct minimal or detour paths in 3D and 12,767 in 4D, against 11,408 and 13,144 before the far face run and the far top corner rules, and 12,512 and 13,704 before the face rule.
 
 Selection
 ---------
@@ -295,16 +297,16 @@ Residual failures
 
 With one dead link or one faulty node, and a healthy source and destination, every pair of the 4x4x4 and 3x3x3x3 meshes arrives on every path within twice the mesh diameter, and no fault set gives a channel dependency cycle.
 
-A packet already under way when a single fault appears also arrives, with one exception, the face case. The packet sits in the last plane at a node of the ``c[ld] = extent[ld]`` face that it reached by an ld+ hop, and its destination is the next node along hd on that face, across the link that fails. In the dec network the guard keeps the ld hop first when both hops zero their offsets, and in the inc network the guard and the face rule meet at the top row corners, so the packet cannot avoid that node. The only way on reverses the arrival hop, which step 8 allows at the ld = 0 face only. The packet is sunk and reported. The case costs one packet state per hd link of that face in the dec network, and one more per such link that ends in the top row in the inc network: 12 and 4 on the 4x4x4 mesh, 18 and 9 on the 3x3x3x3 mesh.
+A packet already under way when a single fault appears also arrives, unless it was on the failed link or at the failed node.
 
 With two faults the paper's routing-failure cases of Section 4 remain. For the required corner cases the enumeration finds these failing pairs:
 
 =====================================  =========================  =========================
 fault sets                             4x4x4                      3x3x3x3
 =====================================  =========================  =========================
-two adjacent faulty nodes              8,464 in 72 of 144 sets    12,960 in 126 of 216 sets
-two dead links at one node             15,344 in 288 of 528 sets  25,794 in 456 of 972 sets
-two or three dead links in one plane   10,858 in 159 of 570 sets  7,210 in 90 of 210 sets
+two adjacent faulty nodes              8,108 in 72 of 144 sets    12,663 in 126 of 216 sets
+two dead links at one node             15,272 in 288 of 528 sets  25,551 in 456 of 972 sets
+two or three dead links in one plane   10,473 in 155 of 570 sets  7,018 in 89 of 210 sets
 =====================================  =========================  =========================
 
 Two dead links at one node cover every edge and corner node and a destination behind two of its links. The plane sets are every pair of links, and every run of three links around a square, in the plane instance through coordinate 1 of the other dimensions. None of these sets gives a dependency cycle.
@@ -391,7 +393,7 @@ Where requests meet on one resource the outcome is as follows.
 - The two classes at the local port never share a resource. Each has its own input VC, output VC and eject queue.
 - A body flit and a head of another VC want one input port's read: the input stage of the switch allocator picks one per cycle, normal before speculative.
 
-A network input port requests its own port only as the last plane's hd+ or ld+ port, where the route function reverses a hop (steps 2, 5 and 8), and the allocators accept no other request back to the arrival port. The local input requests the local port for a packet sent to its own node.
+A network input port requests its own port only as the last plane's hd+, ld+ or ld- port, where the route function reverses a hop (steps 2, 5 and 8), and the allocators accept no other request back to the arrival port. The local input requests the local port for a packet sent to its own node.
 
 Epochs, link down and records
 =============================

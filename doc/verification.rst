@@ -41,9 +41,9 @@ test                              purpose
 ``route_unsafe_destination_3d``   a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
 ``route_enum_3d``, ``_4d``        every pair arrives on the fault-free mesh and under every single link fault, with no dependency cycle when every re-route is counted
 ``route_enum_*_nodes``            the same under every single node fault
-``route_enum_*_transition``       packets under way when a single fault appears, a known issue for the face case of the specification
-``route_enum_*_face_case``        the same check, failing on any lost packet state outside the face case
-``route_enum_*_reroutes``         the face case check with every re-route under the new labels counted in the dependency graph
+``route_enum_*_transition``       packets under way when a single fault appears, failing on any lost packet state
+``route_enum_*_reroutes``         the same check with every re-route under the new labels counted in the dependency graph
+``route_enum_*_union``            the same check with one dependency graph for every fault set
 ``route_enum_*_adjacent_nodes``   two adjacent faulty nodes, failing pairs counted, failing on a dependency cycle
 ``route_enum_*_links_at_node``    two dead links at one node, counted in the same way
 ``route_enum_*_plane_sets``       two or three dead links in one plane, counted in the same way
@@ -264,9 +264,9 @@ Residual routing failures
 
 ``tb_route_enum`` runs the model's walk, which follows every candidate of every route, for every pair of healthy nodes on the 4x4x4 and 3x3x3x3 meshes. Each test writes its full list to ``build/reports/<test>.txt``. Every test also builds the channel dependency graph of all the walks of each fault set, one channel per link direction and VC, and fails on a cycle. Each figure below comes from ``make test TESTS=<test>`` with the test named in its row.
 
-On the fault-free meshes every pair arrives on every path in the Manhattan distance, except the pairs that take the top row detour of the specification, which arrive in exactly two hops more (192 pairs in 3D, 486 in 4D). The graphs of both fault-free meshes are acyclic, and every node is safe in every subnetwork. Every test checks this first.
+On the fault-free meshes every pair arrives on every path in the Manhattan distance, except the pairs that take the top row detour of the specification, which arrive in exactly two hops more (144 pairs in 3D, 324 in 4D), and the pairs for the far top corner from a source off the far face, which arrive in two hops more from the row below the top and four from the top row (96 pairs in 3D, 324 in 4D). The graphs of both fault-free meshes are acyclic, and every node is safe in every subnetwork. Every test checks this first, and reports the distinct paths over all pairs (11,036 in 3D, 12,767 in 4D) and the pairs routed over the Manhattan distance (240 and 648).
 
-Single faults leave no failing pair and no dependency cycle. The hop bound is twice the mesh diameter, and no path runs more than 4 hops over the Manhattan distance.
+Single faults leave no failing pair and no dependency cycle. The hop bound is twice the mesh diameter, and no path runs more than 6 hops over the Manhattan distance.
 
 A head that waits at a router can be re-routed there, with the route computed at that router and its arrival port and VC kept, so it goes on holding the channel it arrived on. The single fault tests therefore also add every re-route to the graph of each fault set. From every packet state reachable for a destination, including those reached after an earlier re-route, the head is re-routed under the same labels, and the hops of the new route are added from the channel it holds. The states column counts the packet states visited over all destinations and fault sets, and the next column the re-routes that give another route than the one carried.
 
@@ -282,38 +282,38 @@ build  test                        fault sets      failing pairs  dependency cyc
 =====  ==========================  ================================  ======================  ======================
 build  test                        packet states with re-routes      re-routes that change   dependency cycles
 =====  ==========================  ================================  ======================  ======================
-3D     ``route_enum_3d``           1,723,796                         840                     0
-3D     ``route_enum_3d_nodes``     740,800                           0                       0
-4D     ``route_enum_4d``           4,348,560                         1,368                   0
-4D     ``route_enum_4d_nodes``     1,588,974                         0                       0
+3D     ``route_enum_3d``           1,705,114                         856                     0
+3D     ``route_enum_3d_nodes``     733,020                           0                       0
+4D     ``route_enum_4d``           4,320,142                         1,386                   0
+4D     ``route_enum_4d_nodes``     1,578,807                         0                       0
 =====  ==========================  ================================  ======================  ======================
 
-We ran ``route_enum_4d`` and ``route_enum_4d_nodes`` once on a copy of the model whose 4D hold is keyed on the route carried (a packet entering P1's inc network from P0's inc network) instead of on the arrival. Without re-routes both pass. With re-routes they find cycles under 12 single link faults and 6 single node faults, 18 of the 297 single fault sets, which is the count the design review gives for that case. The re-route edges therefore do reach it.
+Before the far face run was added, we ran ``route_enum_4d`` and ``route_enum_4d_nodes`` once on a copy of the model whose 4D hold is keyed on the route carried (a packet entering P1's inc network from P0's inc network) instead of on the arrival. Without re-routes both pass. With re-routes they find cycles under 12 single link faults and 6 single node faults, 18 of the 297 single fault sets, which is the count the design review gives for that case. The re-route edges therefore do reach it.
 
-The transition check takes every packet state reachable on the fault-free mesh (router, arrival port and the route carried there, for every destination), applies each single fault in turn, drops the states that sit at the failed node or came over the failed link or from the failed node, and walks the rest on. The route a packet carries keeps its fault-free candidates, less those whose port is down or whose next-hop route is a failure, and a packet with none left is re-routed with the new labels, keeping its arrival port and VC and with ``suspect`` cleared because its epoch is older. Every later route uses the new labels. For each fault the test also builds one dependency graph of the new routing function together with the paths of these packets, from the channel each one arrived on, and fails on a cycle. None was found. ``route_enum_3d_transition_reroutes`` and ``route_enum_4d_transition_reroutes`` add to that graph the re-route of each of these packets and every re-route under the new labels on the way, as in the single fault tests. They find no cycle and lose the same states (3D 4,575,496 packet states with re-routes and 2,084 changed routes, 4D 10,588,164 and 2,448).
+The transition check takes every packet state reachable on the fault-free mesh (router, arrival port and the route carried there, for every destination), applies each single fault in turn, drops the states that sit at the failed node or came over the failed link or from the failed node, and walks the rest on. The route a packet carries keeps its fault-free candidates, less those whose port is down or whose next-hop route is a failure, and a packet with none left is re-routed with the new labels, keeping its arrival port and VC and with ``suspect`` cleared because its epoch is older. Every later route uses the new labels. For each fault the test also builds one dependency graph of the new routing function together with the paths of these packets, from the channel each one arrived on, and fails on a cycle. None was found. ``route_enum_3d_transition_reroutes`` and ``route_enum_4d_transition_reroutes`` add to that graph the re-route of each of these packets and every re-route under the new labels on the way, as in the single fault tests. They find no cycle and lose no state either (3D 4,538,446 packet states with re-routes and 2,072 changed routes, 4D 10,531,156 and 2,428). ``route_enum_3d_transition_union`` and ``route_enum_4d_transition_union`` keep one dependency graph for all fault sets of the transition check, so that a cycle made of edges from different epochs' routing functions is found too, as the superset of the specification requires. They find none.
 
 =====  ======================================  ==========================  ===========
 build  test                                    packet states checked       lost
 =====  ======================================  ==========================  ===========
-3D     ``route_enum_3d_transition``            1,477,504 (links)           16
-                                               632,576 (nodes)             0
-4D     ``route_enum_4d_transition``            3,408,210 (links)           27
-                                               1,240,596 (nodes)           0
+3D     ``route_enum_3d_transition``            1,470,068 (links)           0
+                                               629,404 (nodes)             0
+4D     ``route_enum_4d_transition``            3,394,665 (links)           0
+                                               1,235,682 (nodes)           0
 =====  ======================================  ==========================  ===========
 
-Every lost state is the face case of the specification: a packet in the last plane at a node of the ``c[ld] = extent[ld]`` face, reached by an ld+ hop, whose destination is the next node along hd on that face, across the link that fails. In 3D each of the 12 y links of the z = 3 face loses one state in the dec network, and the 4 of them that end in the top row lose one more in the inc network. In 4D the 18 z links of the w = 2 face lose one state each in the dec network and the 9 that end in the top row one more in the inc network. The same case at the ld = 0 face is routed by the deroute that turns back there. That turn never appears in the walks under settled labels, because the dead-end term of the ``usable`` masks keeps packets off such a face node, so only the transition graph contains it. That the same turn at both faces would allow a cycle of one row's ld channels is an argument of the specification, not a result of these tests, since a single fault never makes both turns at once. Before that turn was added the check lost 32 states in 3D and 54 in 4D, one for each link of both faces. The requirement asks for none, so ``route_enum_3d_transition`` and ``route_enum_4d_transition`` are listed as known issues. ``route_enum_3d_transition_face_case`` and ``route_enum_4d_transition_face_case`` run the same check and fail on any lost state outside the face case.
+No state is lost. Before the far face run and the far top corner rules, the check lost 16 states in 3D and 27 in 4D, all in the face case: a packet in the last plane that had reached the far face by an ld+ hop, with its destination the next node along hd on that face across the failed link. Each y link of the z = 3 face lost one state in the dec network, and the 4 that end in the top row one more in the inc network (in 4D the 18 z links of the w = 2 face and 9 of them). The far face run keeps packets bound for that face out of the last plane's dec network, and the far top corner rules make the inc packets climb the far face from two rows below the top, where the deroute may turn back at that face. The turn back at the far face appears only in the transition graphs, because the dead-end term of the ``usable`` masks keeps packets off such a face node under settled labels. We ran ``route_enum_3d_transition_union`` once on a copy of the model whose deroute turns back at both faces in every row, and it found no cycle either, because no walk makes both turns in one row of one network. That the ld channels of a row stay acyclic only when they turn at one face is therefore an argument of the specification, not a result of these tests.
 
 With two faults the paper's routing-failure cases remain. The tests count them and fail only on a dependency cycle.
 
 =====  =================================  ====================================  =======================  =============
 build  test                               fault sets                            sets with failing pairs  failing pairs
 =====  =================================  ====================================  =======================  =============
-3D     ``route_enum_3d_adjacent_nodes``   144 pairs of adjacent nodes           72                       8,464
-3D     ``route_enum_3d_links_at_node``    528 pairs of links at one node        288                      15,344
-3D     ``route_enum_3d_plane_sets``       570 sets of 2 or 3 links in a plane   159                      10,858
-4D     ``route_enum_4d_adjacent_nodes``   216 pairs of adjacent nodes           126                      12,960
-4D     ``route_enum_4d_links_at_node``    972 pairs of links at one node        456                      25,794
-4D     ``route_enum_4d_plane_sets``       210 sets of 2 or 3 links in a plane   90                       7,210
+3D     ``route_enum_3d_adjacent_nodes``   144 pairs of adjacent nodes           72                       8,108
+3D     ``route_enum_3d_links_at_node``    528 pairs of links at one node        288                      15,272
+3D     ``route_enum_3d_plane_sets``       570 sets of 2 or 3 links in a plane   155                      10,473
+4D     ``route_enum_4d_adjacent_nodes``   216 pairs of adjacent nodes           126                      12,663
+4D     ``route_enum_4d_links_at_node``    972 pairs of links at one node        456                      25,551
+4D     ``route_enum_4d_plane_sets``       210 sets of 2 or 3 links in a plane   89                       7,018
 =====  =================================  ====================================  =======================  =============
 
 The links at one node include every corner and edge node and every destination behind two of its links. The plane sets take every pair of links, and every run of three links around a square, within the plane instance through coordinate 1 of the other dimensions, for each plane. None of these sets gives a dependency cycle. The adjacent node and plane set tests count every re-route as the single fault tests do and still find none. The links at one node tests do not count re-routes, to stay within their time limit. Run on a copy of the model with the 4D hold rule of the specification removed, ``route_enum_4d`` finds cycles under 12 single link faults, and with every ld hop on VC0 the fault-free check fails on a cycle, so the graph check does detect cycles.

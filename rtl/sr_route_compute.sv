@@ -59,6 +59,19 @@ module sr_route_compute
 
   assign at_dst = &off_zero;
 
+  // LAST PLANE FACES
+
+  logic far_face;  // destination on the last plane's ld = extent face
+  logic far_corner;  // and in its top hd row
+  logic corner_near;  // hd offset of 1 or 2 to the far top corner
+  logic far_turn_row;  // two rows below the top
+
+  assign far_face = dst_i[LastLd] == extent_i[LastLd];
+  assign far_corner = far_face & (dst_i[LastHd] == extent_i[LastHd]);
+  assign corner_near = far_corner &
+      ((offset[LastHd] == OffsetWidth'(1)) | (offset[LastHd] == OffsetWidth'(2)));
+  assign far_turn_row = ({1'b0, node_i[LastHd]} + OffsetWidth'(2)) == {1'b0, extent_i[LastHd]};
+
   // NETWORK PORTS
 
   logic [NumNetPorts-1:0] port_open;  // exists and is not the arrival port
@@ -124,6 +137,7 @@ module sr_route_compute
   logic                 y_remainder;
   logic                 stay_first;
   logic                 top_row_turn;
+  logic                 far_run;  // hd- hops for the far face before the last plane
   logic                 detour;  // top row detour, one hd- hop in the plane before the last
   logic [NumPlanes-1:0] in_plane;
 
@@ -134,11 +148,21 @@ module sr_route_compute
       ((off_pos[DimY] & hop_ok[0][UsableHdPlus] & (fresh_i | (net_i == NetInc))) |
        (off_neg[DimY] & hop_ok[1][UsableHdMinus] & (fresh_i | (net_i == NetDec))));
 
-  assign stay_first = ~off_zero[DimX] | y_remainder;
+  // A packet for the far face makes its hd- hops in the plane before the last, so it meets
+  // that face along its own row, where escape E2 covers a dead ld link
+  assign far_run = far_face & off_neg[LastHd] & hop_ok[DetourSubnet][UsableHdMinus];
+
+  if (NumDims == 3) begin : g_stay_3d
+    assign stay_first = ~off_zero[DimX] | y_remainder | (far_run & (fresh_i | (net_i == NetDec)));
+  end else begin : g_stay_4d
+    assign stay_first = ~off_zero[DimX] | y_remainder;
+  end
 
   // The last plane has no escape in its top row, so a packet that would enter it there with
-  // only ld offset left steps down first
-  assign top_row_turn = ~has_plus[LastHd] & off_zero[LastHd] & ~off_zero[LastLd] &
+  // only ld offset left steps down first. One for the far top corner steps down to two rows
+  // below the top.
+  assign top_row_turn = ((~has_plus[LastHd] & off_zero[LastHd]) |
+      (far_corner & off_pos[LastHd] & off_unit[LastHd])) & ~off_zero[LastLd] &
       hop_ok[DetourSubnet][UsableHdMinus];
 
   if (NumDims == 3) begin : g_plane_3d
@@ -147,10 +171,12 @@ module sr_route_compute
     assign detour      = first_plane_start & ~stay_first & top_row_turn;
   end else begin : g_plane_4d
     logic reach_second;
+    logic second_run;
 
+    assign second_run   = far_run & (fresh_i | (plane_i == 2'd0) | (net_i == NetDec));
     assign reach_second = ~in_plane[0] & (fresh_i | (plane_i <= 2'd1));
     assign in_plane[0]  = first_plane_start & stay_first;
-    assign in_plane[1]  = reach_second & (~off_zero[DimY] | top_row_turn);
+    assign in_plane[1]  = reach_second & (~off_zero[DimY] | second_run | top_row_turn);
     assign in_plane[2]  = ~in_plane[0] & ~in_plane[1];
     assign detour       = reach_second & off_zero[DimY] & top_row_turn;
   end
@@ -211,6 +237,7 @@ module sr_route_compute
     localparam bit Return = Last && !Dec;  // hd+ may go back up the arrival link
     localparam bit Hold = (NumDims == 4) && (Plane == 1) && !Dec;
     localparam bit Detour = s == DetourSubnet;
+    localparam bit Climb = !Dec && Plane + 1 >= LastPlane;  // hd is the last plane's hd
 
     logic     ld_hop;
     logic     hd_hop;
@@ -229,6 +256,9 @@ module sr_route_compute
     logic     deroute_plus;
     logic     deroute_minus;
     logic     turn_down;
+    logic     corner_hold;
+    logic     far_turn;
+    logic     turn_minus;  // ld- back on the arrival link at the far face
     sr_port_t ld_port;
 
     // Minimal hops
@@ -248,9 +278,15 @@ module sr_route_compute
       assign ld_hold = 1'b0;
     end
 
+    if (Climb) begin : g_climb
+      assign corner_hold = corner_near;
+    end else begin : g_no_climb
+      assign corner_hold = 1'b0;
+    end
+
     // Face rule, the ld hop onto an ld face waits for the hd offset unless the guard needs it
     assign face_step = off_unit[Ld] & ((dst_i[Ld] == '0) | (dst_i[Ld] == extent_i[Ld]));
-    assign hd_refused = off_unit[Hd] & (Dec | (dst_i[Hd] == extent_i[Hd]));
+    assign hd_refused = (off_unit[Hd] & (Dec | (dst_i[Hd] == extent_i[Hd]))) | corner_hold;
     assign ld_use = ld_ok & ~(Last & hd_ok & face_step & ~hd_refused);
 
     // Escape in this plane and network, here or at the node the hd hop leads to
@@ -262,17 +298,26 @@ module sr_route_compute
       assign escape_next    = dst_i[Hd] < extent_i[Hd];
     end
 
-    // Guard and the last plane's dec rule, both hops present
-    assign hd_offer = hd_ok & (~off_unit[Hd] | ~ld_use | escape_next) & ~(Last & Dec & ld_use);
+    // Guard and the last plane's dec rule, both hops present. A packet for the far top
+    // corner climbs no higher than two rows below the top while ld hops remain.
+    assign hd_offer = hd_ok & (~off_unit[Hd] | ~ld_use | escape_next) & ~(Last & Dec & ld_use) &
+        ~(corner_hold & ld_use);
 
-    assign escape_ok = ld_hop & ~hd_hop & ~ld_use & off_zero[Hd] & escape_allowed & hop_ok[s][HdBit];
+    // Escape E2 may go back up the arrival link like the return, after a far face run
+    assign escape_ok = ld_hop & ~hd_hop & ~ld_use & off_zero[Hd] & escape_allowed &
+        (Return ? hop_free[s][HdBit] : hop_ok[s][HdBit]);
 
-    // Deroute in the last plane when only a blocked hd hop remains. At the ld = 0 face it may
-    // turn back on the arrival link, the only face where that closes no cycle.
-    assign turn_ok = has_minus[Ld] ? hop_ok[s][UsableLdPlus] : hop_free[s][UsableLdPlus];
+    // Deroute in the last plane when only a blocked hd hop remains. It may turn back on the
+    // arrival link at the ld = 0 face, or in the inc network's row two below the top at the
+    // other face instead, so the ld channels of each row turn at one face only.
+    assign far_turn = !Dec & far_turn_row;
+    assign turn_ok = (has_minus[Ld] | far_turn) ? hop_ok[s][UsableLdPlus] :
+        hop_free[s][UsableLdPlus];
     assign deroute_plus = Last & ~ld_hop & hd_hop & ~hd_ok & turn_ok;
     assign deroute_minus = Last & ~ld_hop & hd_hop & ~hd_ok & hop_ok[s][UsableLdMinus];
-    assign deroute = deroute_plus | deroute_minus;
+    assign turn_minus = Last & ~ld_hop & hd_hop & ~hd_ok & far_turn & ~has_plus[Ld] &
+        hop_free[s][UsableLdMinus];
+    assign deroute = deroute_plus | deroute_minus | turn_minus;
 
     // Only the detour subnetwork can be chosen with neither hop, and then it offers hd-
     if (Detour) begin : g_detour
@@ -369,8 +414,9 @@ module sr_route_compute
   localparam sr_port_t LastHdPlus = dim_port(LastHd, 1'b0);
   localparam sr_port_t LastHdMinus = dim_port(LastHd, 1'b1);
   localparam sr_port_t LastLdPlus = dim_port(LastLd, 1'b0);
+  localparam sr_port_t LastLdMinus = dim_port(LastLd, 1'b1);
 
-  // Only the return after the top row detour and the deroute at the ld = 0 face reverse a hop
+  // Only the return after a hd- hop in the plane before and the deroute turns reverse a hop
   logic [1:0] reverse_ok;
   logic [1:0] on_plane;  // candidate moves along the route plane's ld or hd
 
@@ -379,7 +425,10 @@ module sr_route_compute
 
     assign reverse_ok[i] = (route_o.plane == 2'(LastPlane)) &&
         (((route_o.net == NetInc) && (route_o.cand_port[i] == LastHdPlus)) ||
-         (!has_minus[LastLd] && (route_o.cand_port[i] == LastLdPlus)));
+         (!has_minus[LastLd] && !((route_o.net == NetInc) && far_turn_row) &&
+          (route_o.cand_port[i] == LastLdPlus)) ||
+         (!has_plus[LastLd] && (route_o.net == NetInc) && far_turn_row &&
+          (route_o.cand_port[i] == LastLdMinus)));
 
     for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
       localparam int unsigned Ld = plane_ld_dim(NumDims, 2'(p));

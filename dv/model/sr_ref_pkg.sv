@@ -109,9 +109,19 @@ package sr_ref_pkg;
     return ref_step(node, port) == dst && alive[int'(port) - 1];
   endfunction
 
+  // Far top corner: a destination in the top hd row on the last plane's
+  // ld = extent face, which a packet reaches up that face from two rows below
+  function automatic bit ref_far_corner(int unsigned num_dims, sr_coords_t extent, sr_coords_t dst);
+    int unsigned last;
+    last = ref_last_plane(num_dims);
+    return dst[ref_hd(num_dims, last)] == extent[ref_hd(num_dims, last)] &&
+           dst[ref_ld(num_dims, last)] == extent[ref_ld(num_dims, last)];
+  endfunction
+
   // Top hd row detour: a packet that would enter the last plane in the top hd
   // row with hd offset zero and ld offset left there takes one hd- hop in the
-  // earlier plane first, because the last plane has no escape in that row
+  // earlier plane first, because the last plane has no escape in that row. One
+  // for the far top corner also takes it from the row below the top.
   function automatic bit ref_top_detour(int unsigned num_dims, int unsigned plane,
                                         sr_coords_t node, sr_coords_t extent, sr_port_t arrive,
                                         sr_coords_t dst, int off[MaxDims],
@@ -121,8 +131,28 @@ package sr_ref_pkg;
     int unsigned hd;
     last = ref_last_plane(num_dims);
     hd = ref_hd(num_dims, last);
-    if (off[hd] != 0 || node[hd] != extent[hd]) return 0;
     if (off[ref_ld(num_dims, last)] == 0) return 0;
+    if (!(off[hd] == 0 && node[hd] == extent[hd]) &&
+        !(ref_far_corner(num_dims, extent, dst) && int'(node[hd]) + 1 == int'(extent[hd])))
+      return 0;
+    return ref_hop_usable(num_dims, node, extent, arrive, dst, 2 * plane + 1,
+                          ref_dim_port(hd, 1'b1), usable, alive);
+  endfunction
+
+  // A packet for the last plane's ld = extent face makes its hd- hops in the
+  // plane before the last, so it reaches that face along its own hd row, where
+  // escape E2 covers a dead ld link
+  function automatic bit ref_far_face_run(int unsigned num_dims, int unsigned plane,
+                                          sr_coords_t node, sr_coords_t extent, sr_port_t arrive,
+                                          sr_coords_t dst, int off[MaxDims], bit entering,
+                                          bit dec, logic [MaxSubnets-1:0][3:0] usable,
+                                          logic [MaxNetPorts-1:0] alive);
+    int unsigned last;
+    int unsigned hd;
+    last = ref_last_plane(num_dims);
+    hd = ref_hd(num_dims, last);
+    if (off[hd] >= 0 || !(entering || dec)) return 0;
+    if (dst[ref_ld(num_dims, last)] != extent[ref_ld(num_dims, last)]) return 0;
     return ref_hop_usable(num_dims, node, extent, arrive, dst, 2 * plane + 1,
                           ref_dim_port(hd, 1'b1), usable, alive);
   endfunction
@@ -155,6 +185,7 @@ package sr_ref_pkg;
     bit use_ld;
     bit use_hd;
     bit guard;
+    bit corner_climb;
     sr_port_t ld_port;
     sr_port_t hd_port;
     sr_port_t cands[2];
@@ -202,6 +233,9 @@ package sr_ref_pkg;
             ref_hop_usable(num_dims, node, extent, arrive, dst, y_dec ? 1 : 0,
                            ref_dim_port(1, y_dec), usable, alive))
           break;
+        if (num_dims == 3 && ref_far_face_run(num_dims, 0, node, extent, arrive, dst, off,
+                                              entering, dec, usable, alive))
+          break;
         if (num_dims == 3 && ref_top_detour(num_dims, 0, node, extent, arrive, dst, off, usable,
                                            alive)) begin
           detour = 1;
@@ -211,6 +245,9 @@ package sr_ref_pkg;
         entering = 1;
       end else if (num_dims == 4 && cur_plane == 1) begin
         if (off[1] != 0) break;
+        if (ref_far_face_run(num_dims, 1, node, extent, arrive, dst, off, entering, dec, usable,
+                             alive))
+          break;
         if (ref_top_detour(num_dims, 1, node, extent, arrive, dst, off, usable, alive)) begin
           detour = 1;
           break;
@@ -273,6 +310,10 @@ package sr_ref_pkg;
                                       subnet, hd_port, usable, alive);
 
     // GUARD
+    // A packet for the far top corner climbs no higher than two rows below the
+    // top while it has ld hops left, in the last plane and the plane before it
+    corner_climb = !dec && cur_plane + 1 >= last && ref_far_corner(num_dims, extent, dst) &&
+                   int'(node[hd]) + 2 >= int'(extent[hd]);
     guard = 1;
     if (has_ld && has_hd && (off[hd] == 1 || off[hd] == -1) && use_ld) begin
       int next_hd;
@@ -280,6 +321,7 @@ package sr_ref_pkg;
       if (dec) guard = (cur_plane != last) && next_hd > 0;
       else guard = next_hd < int'(extent[hd]);
     end
+    if (has_ld && has_hd && use_ld && corner_climb) guard = 0;
 
     // FACE RULE
     // In the last plane the ld hop that zeroes the ld offset onto a mesh face is
@@ -295,7 +337,7 @@ package sr_ref_pkg;
       if (off[hd] == 1 || off[hd] == -1)
         hd_allowed = !dec && int'(node[hd]) + 1 < int'(extent[hd]);
       else
-        hd_allowed = 1;
+        hd_allowed = !corner_climb;
       if ((next_ld == 0 || next_ld == int'(extent[ld])) && hd_allowed) use_ld = 0;
     end
 
@@ -313,14 +355,20 @@ package sr_ref_pkg;
       if (use_hd) begin
         cands[count++] = hd_port;
       end else if (cur_plane == last) begin
-        // At the ld = 0 face the deroute may turn back on the arrival link. The
-        // ld channels of one row then turn only there, so they still form no cycle.
+        // The deroute may turn back on the arrival link at the ld = 0 face, and
+        // in the inc network's row two below the top at the other face instead.
+        // The ld channels of one row then turn at one face only, so they still
+        // form no cycle.
+        bit far_turn_row;
+        bit turn;
+        far_turn_row = !dec && int'(node[hd]) + 2 == int'(extent[hd]);
+        turn = far_turn_row ? node[ld] == extent[ld] : node[ld] == 0;
         deroute = 1;
         for (int minus = 0; minus < 2; minus++) begin
           sr_port_t port;
           port = ref_dim_port(ld, minus != 0);
-          if (ref_hop_usable(num_dims, node, extent, node[ld] == 0 ? PortLocal : arrive, dst,
-                             subnet, port, usable, alive))
+          if (ref_hop_usable(num_dims, node, extent, turn ? PortLocal : arrive, dst, subnet, port,
+                             usable, alive))
             cands[count++] = port;
         end
       end
@@ -337,8 +385,9 @@ package sr_ref_pkg;
           escape = ref_dim_port(hd, 0);
           allowed = !dec;
         end
-        if (allowed && ref_hop_usable(num_dims, node, extent, arrive, dst, subnet, escape,
-                                      usable, alive))
+        // Escape E2 may go back up like the return, after a far face run
+        if (allowed && ref_hop_usable(num_dims, node, extent, returning ? PortLocal : arrive, dst,
+                                      subnet, escape, usable, alive))
           cands[count++] = escape;
       end
     end

@@ -5,8 +5,8 @@ module tb_route_enum;
   string test_name;
   string mode;
   string report_dir;
-  bit allow_face_case;
   bit reroutes;
+  bit union_graph;
   int unsigned num_dims;
   int unsigned route_budget;
   sr_coords_t extent;
@@ -97,16 +97,36 @@ module tb_route_enum;
     return src[hd] == extent[hd] && dst[hd] == extent[hd] && src[ld] != dst[ld];
   endfunction
 
+  // A packet for the top row corner on the last plane's ld = extent face climbs
+  // that face from two rows below the top, so from the two upper rows it first
+  // goes down, unless it starts on that face
+  function automatic int unsigned corner_extra(sr_coords_t src, sr_coords_t dst);
+    int unsigned hd;
+    int unsigned ld;
+    hd = (num_dims == 3) ? 1 : 2;
+    ld = (num_dims == 3) ? 2 : 3;
+    if (dst[hd] != extent[hd] || dst[ld] != extent[ld] || src[ld] == extent[ld]) return 0;
+    if (int'(src[hd]) + 2 <= int'(extent[hd])) return 0;
+    return 2 * (int'(src[hd]) + 2 - int'(extent[hd]));
+  endfunction
+
   // FAULT-FREE MESH
 
-  // Every path arrives in the Manhattan distance, or two hops more for a top
-  // row pair, and the channel dependency graph has no cycle
+  // Every path arrives in the Manhattan distance, two hops more for a top row
+  // pair, or as corner_extra() gives for the far top corner, and the channel
+  // dependency graph has no cycle
   task automatic check_fault_free();
     sr_walk_t walk;
     int flags;
     int unsigned detour_pairs;
+    int unsigned longer_pairs;
+    int unsigned corner_pairs;
+    longint unsigned paths;
     int cycle[$];
     detour_pairs = 0;
+    corner_pairs = 0;
+    longer_pairs = 0;
+    paths = 0;
     mesh.clear_faults();
     mesh.compute_labels();
     for (int unsigned id = 0; id < mesh.num_nodes; id++)
@@ -123,14 +143,18 @@ module tb_route_enum;
         int unsigned expected;
         src = mesh.coords(s);
         dst = mesh.coords(d);
-        expected = mesh.manhattan(src, dst);
-        if (top_row_pair(src, dst)) begin
+        expected = mesh.manhattan(src, dst) + corner_extra(src, dst);
+        if (corner_extra(src, dst) > 0) begin
+          corner_pairs++;
+        end else if (top_row_pair(src, dst)) begin
           expected += 2;
           detour_pairs++;
         end
         flags = mesh.walk_all(src, dst, 1'b0, walk);
         count_routes(walk.routes);
         checks++;
+        if (s != d) paths += walk.paths;
+        if (walk.max_hops > int'(mesh.manhattan(src, dst))) longer_pairs++;
         if (flags != 0 || walk.min_hops != int'(expected) || walk.max_hops != int'(expected)) begin
           errors++;
           if (errors <= 10)
@@ -145,6 +169,10 @@ module tb_route_enum;
     $display("fault-free %0dD mesh: %0d pairs walked, %0d errors, %0d top row pairs, %0d dependencies",
              num_dims, checks, errors, detour_pairs, mesh.cdg_edges());
     $display("MEASURE fault_free_top_row_pairs_%0dd %0d pairs target none", num_dims, detour_pairs);
+    $display("MEASURE fault_free_corner_pairs_%0dd %0d pairs target none", num_dims, corner_pairs);
+    $display("MEASURE fault_free_paths_%0dd %0d paths target none", num_dims, paths);
+    $display("MEASURE fault_free_pairs_over_manhattan_%0dd %0d pairs target none", num_dims,
+             longer_pairs);
     if (checks == 0) fail("no pair was walked on the fault-free mesh");
     if (errors != 0) fail($sformatf("%0d fault-free pairs missed the expected hop count", errors));
     if (mesh.cdg_edges() == 0) fail("no channel dependency was recorded on the fault-free mesh");
@@ -169,7 +197,7 @@ module tb_route_enum;
     int flags;
     string lines[$];
     int cycle[$];
-    mesh.cdg_clear();
+    if (!union_graph) mesh.cdg_clear();
     mesh.cdg_on = 1;
     for (int unsigned d = 0; d < mesh.num_nodes; d++) begin
       if (mesh.faulty[d]) continue;
@@ -346,7 +374,7 @@ module tb_route_enum;
     on_face = 0;
 
     // Dependencies of the new routing function and of the packets under way
-    mesh.cdg_clear();
+    if (!union_graph) mesh.cdg_clear();
     mesh.cdg_on = 1;
     for (int unsigned d = 0; d < mesh.num_nodes; d++) begin
       if (mesh.faulty[d]) continue;
@@ -436,9 +464,9 @@ module tb_route_enum;
     end
   endtask
 
-  // The residual case the specification names: in the last plane, at a node of
-  // the ld = extent face reached by an ld hop, with the destination one hd hop
-  // away on the face across the failed link
+  // The face case that the far face run and the far top corner rules remove: in
+  // the last plane, at a node of the ld = extent face reached by an ld hop, with
+  // the destination one hd hop away on the face across the failed link
   function automatic bit face_case(sr_coords_t node, sr_port_t arrive, sr_route_t route,
                                    sr_coords_t dst, sr_coords_t fault_node, sr_port_t fault_port);
     int unsigned last;
@@ -540,11 +568,9 @@ module tb_route_enum;
     if (transition_cycles != 0)
       fail($sformatf("%0d single faults give a dependency cycle with packets under way",
                      transition_cycles));
-    if (link_lost + node_lost != face_lost)
-      fail($sformatf("%0d packet states under way are lost outside the face case",
-                     link_lost + node_lost - face_lost));
-    if (face_lost != 0 && !allow_face_case)
-      fail($sformatf("%0d packet states under way are lost in the face case", face_lost));
+    if (link_lost + node_lost != 0)
+      fail($sformatf("%0d packet states under way are lost, %0d of them in the face case",
+                     link_lost + node_lost, face_lost));
   endtask
 
   // TWO FAULTS AND PLANE SETS
@@ -681,8 +707,10 @@ module tb_route_enum;
     if (!$value$plusargs("mode=%s", mode)) mode = "links";
     if (!$value$plusargs("report_dir=%s", report_dir)) report_dir = "build/reports";
     if (!$value$plusargs("route_budget=%d", route_budget)) route_budget = 1_000_000_000;
-    allow_face_case = $test$plusargs("allow_face_case");
     reroutes = $test$plusargs("reroutes");
+
+    // One graph over every fault set, so a cycle of edges from different sets is found
+    union_graph = $test$plusargs("union");
     checks = 0;
     errors = 0;
     routes = 0;
