@@ -10,7 +10,7 @@ TESTS     ?=
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab formal coverage synth model mutants pnr clean
+.PHONY: all lint test elab formal coverage synth model mutants pnr pnr-report clean
 
 all: lint elab test
 
@@ -60,8 +60,21 @@ formal:
 synth:
 	bash syn/run_flow.sh synth
 
+# Layout runs unit by unit, since the whole router is far past what places
+# and routes here
+UNITS     ?= regs crossbar route_compute vc_alloc sw_alloc local_output \
+             output_port input_port local_input label_engine reconfig
+# The flow's work folders stay outside the repository
+PNR_DIR   ?= $(abspath $(CURDIR)/..)/sr-pnr-build
+PNR_CORES ?= 2
+
+# A unit whose flow fails is marked failed by the report, which sets the exit status
 pnr:
-	bash syn/run_flow.sh pnr
+	-SR_PNR_DIR=$(PNR_DIR) SR_PNR_CORES=$(PNR_CORES) bash syn/run_flow.sh pnr "$(UNITS)"
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	SR_PNR_DIR=$(PNR_DIR) UNITS="$(UNITS)" $(PYTHON) syn/pnr_report.py
 
 # PROTOCOL MODELS
 

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
-# Runs the OpenROAD flow on one build top; usage: run_flow.sh synth|pnr [top]
+# Runs the OpenROAD flow; usage: run_flow.sh synth [top] or run_flow.sh pnr "unit ..."
 set -euo pipefail
 step=${1:?synth or pnr}
-top=${2:-sr_router_3d}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-work=$root/build/flow/$top
-mkdir -p "$work"
-export DESIGN_NAME=$top TMPDIR=/tmp NUM_CORES=$(nproc)
-cd "$work"
+export TMPDIR=/tmp
 
 case $step in
   synth)
+    top=${2:-sr_router_3d}
+    work=$root/build/flow/$top
+    mkdir -p "$work"
+    export DESIGN_NAME=$top NUM_CORES=$(nproc)
+    cd "$work"
     make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
       WORK_HOME="$work" synth
     netlist=$work/results/asap7/$top/base/1_2_yosys.v
@@ -30,8 +31,25 @@ case $step in
     grep -q "^worst slack" "$work/timing.txt" || { echo "timing report incomplete"; exit 1; }
     ;;
   pnr)
-    echo "make pnr: layout is not set up for this design yet"
-    exit 1
+    # One layout per unit wrapper, each in its own folder under SR_PNR_DIR
+    units=${2:?units to lay out}
+    base=${SR_PNR_DIR:-$root/build/pnr}
+    status=0
+    for unit in $units; do
+      unit_work=$base/$unit
+      mkdir -p "$unit_work"
+      start=$(date +%s)
+      if (cd "$unit_work" && DESIGN_NAME=sr_pnr_$unit NUM_CORES=${SR_PNR_CORES:-2} \
+          make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+          WORK_HOME="$unit_work" > "$unit_work/flow.log" 2>&1); then
+        result=done
+      else
+        result=failed
+        status=1
+      fi
+      echo "$unit $result $(( $(date +%s) - start )) s" | tee "$unit_work/run_time.txt"
+    done
+    exit $status
     ;;
   *)
     echo "unknown step $step"
