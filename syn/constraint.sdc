@@ -81,8 +81,25 @@ proc pin_outputs {names} {
   output_by $::pin_delay $names
 }
 
+proc data_ports {ports} {
+  set names {}
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_name $port] {} base
+    if {$base ni {clk_i rst_ni} && $base ni $names} {
+      lappend names $base
+    }
+  }
+  return $names
+}
+
 # UNIT BUDGETS
 switch $::env(DESIGN_NAME) {
+  sr_router_3d -
+  sr_router_4d {
+    # Whole router for synthesis, with every port on a pin
+    pin_inputs [data_ports [all_inputs]]
+    pin_outputs [data_ports [all_outputs]]
+  }
   sr_pnr_regs {
     pin_inputs {apb_req_i node_i extent_i link_up_i}
     pin_outputs {apb_rsp_o irq_o}
@@ -204,12 +221,8 @@ if {[llength [get_ports -quiet rst_ni]] > 0} {
 
 # PORT CHECK
 # Stop on any data port without a budget, so none is left untimed
-foreach port [concat [all_inputs] [all_outputs]] {
-  regsub {\[[0-9]+\]$} [get_name $port] {} base
-  if {$base in {clk_i rst_ni}} {
-    continue
-  }
-  if {$base ni $constrained_ports} {
-    error "constraint.sdc: port $base of $::env(DESIGN_NAME) has no budget"
+foreach name [data_ports [concat [all_inputs] [all_outputs]]] {
+  if {$name ni $constrained_ports} {
+    error "constraint.sdc: port $name of $::env(DESIGN_NAME) has no budget"
   }
 }
