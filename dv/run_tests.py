@@ -11,6 +11,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -63,6 +64,55 @@ def parse_tests(builds):
     return tests
 
 
+def source_files(args):
+    files = []
+    words = iter(args)
+    for word in words:
+        if word == "-f":
+            with open(os.path.join(ROOT, next(words))) as handle:
+                files += [line.strip() for line in handle if line.strip()]
+        elif word.endswith((".sv", ".v")):
+            files.append(word)
+    return files
+
+
+def cover_sources(args):
+    """Bind modules of dv/cover whose targets the build's sources define."""
+    defined = set()
+    for path in source_files(args):
+        with open(os.path.join(ROOT, path)) as handle:
+            defined.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.MULTILINE))
+    chosen = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "cover", "*.sv"))):
+        with open(path) as handle:
+            targets = re.findall(r"^bind\s+(\w+)", handle.read(), re.MULTILINE)
+        if targets and set(targets) <= defined:
+            chosen.append(os.path.relpath(path, ROOT))
+    return chosen
+
+
+def run_counted(command, log, mode, timeout=None):
+    """Run a command into a log and return its exit code (None on a time-out) and CPU seconds,
+    its children's included."""
+    timed_out = []
+    with open(log, mode) as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+
+        def expire():
+            timed_out.append(True)
+            process.kill()
+
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+    code = None if timed_out else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def build_one(name, spec, jobs):
     outdir = os.path.join(BUILD, "sim", name)
     # Verilator's hierarchical mesh build recurses without end when it is
@@ -85,19 +135,20 @@ def build_one(name, spec, jobs):
                "--x-initial", "unique", "--top-module", spec["top"],
                "-Mdir", outdir, "-o", "sim"] + parallel + ["-CFLAGS", "-O1"] + args
     if COVERAGE:
-        command += ["--coverage-line", "--coverage-user"]
+        command += ["--coverage-line", "--coverage-user"] + cover_sources(spec["args"])
     log = os.path.join(BUILD, "logs", f"build_{name}.log")
+    start = time.time()
+    cpu = 0.0
     # A failed build is tried once more from an empty folder, and its log keeps both runs
     for attempt in range(2):
         if attempt:
             shutil.rmtree(outdir, ignore_errors=True)
             os.makedirs(outdir, exist_ok=True)
-        with open(log, "a" if attempt else "w") as handle:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle,
-                                    stderr=subprocess.STDOUT)
-        if result.returncode == 0:
+        code, seconds = run_counted(command, log, "a" if attempt else "w")
+        cpu += seconds
+        if code == 0:
             break
-    return name, result.returncode == 0, log
+    return name, code == 0, log, time.time() - start, cpu
 
 
 def run_one(test):
@@ -111,14 +162,8 @@ def run_one(test):
         command.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     reason = ""
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle,
-                                    stderr=subprocess.STDOUT,
-                                    timeout=test["timeout"])
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = None
+    code, cpu = run_counted(command, log, "w", test["timeout"])
+    if code is None:
         reason = f"wall-clock time-out after {test['timeout']} s"
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -136,13 +181,35 @@ def run_one(test):
         else:
             reason = "no TEST PASS line"
     measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
-    return test, passed, reason, time.time() - start, measures
+    return test, passed, reason, time.time() - start, cpu, measures
+
+
+def cycles_of(test):
+    for word in test["plusargs"]:
+        if word.startswith("+cycles="):
+            return int(word.split("=", 1)[1])
+    return 0
+
+
+def last_durations():
+    """Wall times of the last run in this build folder, used to start the longest tests first."""
+    table = {}
+    path = os.path.join(BUILD, "reports", "durations.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2:
+                    table[words[0]] = float(words[1])
+    return table
 
 
 def main():
+    cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
     parser.add_argument("patterns", nargs="*", help="test name patterns")
-    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("SR_JOBS", cores)),
+                        help="tests at once, and the cores the builds share (default: all cores)")
     options = parser.parse_args()
 
     builds = parse_builds()
@@ -158,45 +225,83 @@ def main():
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "reports"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "coverage"), exist_ok=True)
+    if COVERAGE:
+        for name in {t["name"] for t in tests}:
+            stale = os.path.join(BUILD, "coverage", f"{name}.dat")
+            if os.path.exists(stale):
+                os.remove(stale)
 
-    needed = sorted({t["build"] for t in tests})
-    broken = set()
-    parallel_builds = max(1, min(len(needed), options.jobs))
-    per_build_jobs = max(1, (os.cpu_count() or 2) // parallel_builds)
-    with concurrent.futures.ThreadPoolExecutor(parallel_builds) as pool:
-        futures = [pool.submit(build_one, name, builds[name], per_build_jobs)
-                   for name in needed]
-        for future in futures:
-            name, ok, log = future.result()
-            print(f"build {name}: {'ok' if ok else 'FAILED, see ' + log}")
-            if not ok:
-                broken.add(name)
+    # Longest first: the last run's wall times where known, else mesh tests by cycle budget
+    durations = last_durations()
 
+    def weight(test):
+        hierarchical = "--hierarchical" in builds[test["build"]]["args"]
+        return (durations.get(test["name"], -1.0), hierarchical, cycles_of(test))
+
+    tests.sort(key=weight, reverse=True)
+    needed = []
+    for test in tests:
+        if test["build"] not in needed:
+            needed.append(test["build"])
+
+    # Tests start as soon as their own build is done, so unit tests run while the mesh builds
+    jobs = max(1, options.jobs)
+    parallel_builds = max(1, min(len(needed), jobs, 3))
+    per_build_jobs = max(1, cores // parallel_builds)
     passed = failed = known = 0
     measures = []
-    runnable = [t for t in tests if t["build"] not in broken]
-    for test in tests:
-        if test["build"] in broken:
-            print(f"FAIL  {test['name']}: build {test['build']} failed")
-            failed += 1
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for test, ok, reason, seconds, found in pool.map(run_one, runnable):
-            measures += found
-            if ok:
-                passed += 1
-                note = " (listed as a known issue, now passing)" if test["xfail"] else ""
-                print(f"PASS  {test['name']} {seconds:.0f}s{note}")
-            elif test["xfail"]:
-                known += 1
-                print(f"KNOWN {test['name']}: {reason}")
-            else:
-                failed += 1
-                print(f"FAIL  {test['name']}: {reason}")
+    seconds_of = {}
+    cpu_total = 0.0
+    started = time.time()
+    with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
+        pending = {build_pool.submit(build_one, name, builds[name], per_build_jobs)
+                   for name in needed}
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if len(result) == 5:
+                    name, ok, log, seconds, cpu = result
+                    cpu_total += cpu
+                    print(f"build {name}: {'ok' if ok else 'FAILED, see ' + log} "
+                          f"{seconds:.0f}s, {cpu:.0f}s CPU", flush=True)
+                    for test in tests:
+                        if test["build"] != name:
+                            continue
+                        if ok:
+                            pending.add(test_pool.submit(run_one, test))
+                        else:
+                            print(f"FAIL  {test['name']}: build {name} failed", flush=True)
+                            failed += 1
+                    continue
+                test, ok, reason, seconds, cpu, found = result
+                cpu_total += cpu
+                seconds_of[test["name"]] = seconds
+                measures += found
+                if ok:
+                    passed += 1
+                    note = " (listed as a known issue, now passing)" if test["xfail"] else ""
+                    print(f"PASS  {test['name']} {seconds:.0f}s, {cpu:.0f}s CPU{note}", flush=True)
+                elif test["xfail"]:
+                    known += 1
+                    print(f"KNOWN {test['name']}: {reason} {seconds:.0f}s", flush=True)
+                else:
+                    failed += 1
+                    print(f"FAIL  {test['name']}: {reason} {seconds:.0f}s", flush=True)
 
+    durations.update(seconds_of)
+    with open(os.path.join(BUILD, "reports", "durations.txt"), "w") as handle:
+        for name, seconds in sorted(durations.items()):
+            handle.write(f"{name} {seconds:.1f}\n")
     with open(os.path.join(BUILD, "reports", "measures.txt"), "w") as handle:
         handle.write("\n".join(measures) + "\n")
+    measures.sort()
     for line in measures:
         print(line)
+    print(f"wall time {time.time() - started:.0f}s, {cpu_total:.0f}s CPU, "
+          f"{jobs} jobs on {cores} cores")
     if known:
         print(f"{known} known-issue tests still fail (see the README)")
     print(f"{passed} passed, {failed} failed")
