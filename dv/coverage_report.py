@@ -16,6 +16,38 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 TARGET = 90.0
 DATA_HEADER = "# SystemC::Coverage-3"
+EXCLUSIONS = os.path.join(ROOT, "dv", "cover", "exclusions.tsv")
+EXCLUSION_CLASSES = ("unreachable", "simulation-only")
+
+# COVER POINTS OF THE TEST PLAN
+# Bind module of dv/cover and the labels of its cover statements. Every point must appear in
+# the merged data and be hit at least once.
+COVER_POINTS = {
+    "sr_cover_route": [
+        "RouteLdHop", "RouteHdHop", "RouteDeroutePlus", "RouteDerouteMinus", "RouteTurnBack",
+        "RouteEscapeFirst", "RouteEscapeSecond", "RouteDetour", "RouteDetourReturn",
+        "RouteHold4d", "RouteSink",
+    ],
+    "sr_cover_reconfig": [
+        "KindRouteFail", "KindCut", "KindUnconfirmed", "KindTruncation", "KindEpochChange",
+        "PhaseIdle", "PhaseLabeling", "PhaseDraining",
+        "IdleToLabeling", "LabelingToDraining", "DrainingToIdle", "DrainingToLabeling",
+        "RestartWhileLabeling",
+    ],
+    "sr_cover_link": [
+        "LinkDownHead", "LinkDownBody", "LinkDownTail", "LinkDownSingle", "LinkDownOnWire",
+    ],
+    "sr_cover_mesh": [
+        "HeaderTwoHopsPast", "DeroutedBesideDeadLink", "LinkDownAtCorner", "LinkDownAlongEdge",
+        "CornerNodeFails", "AdjacentNodesFail", "OrderedAcrossEpochChange",
+    ],
+    # Admission outcomes of the local input. The RTL that decides them is not in this tree yet,
+    # so these points are missing from the data and fail the report until their bind module
+    # is written.
+    "sr_cover_admission": [
+        "AdmitAdmitted", "AdmitReselected", "AdmitFallback",
+    ],
+}
 
 
 class ParseError(Exception):
@@ -120,6 +152,34 @@ def read_info(path, lines):
         raise ParseError(f"{path}: last source record has no end_of_record")
 
 
+# EXCLUSIONS
+
+def read_exclusions():
+    """Line ranges left out of the figures, each with its class and reason."""
+    ranges = []
+    if not os.path.exists(EXCLUSIONS):
+        raise ParseError(f"{EXCLUSIONS} is missing")
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            if number == 1 or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            where = f"{os.path.relpath(EXCLUSIONS, ROOT)}:{number}"
+            if len(fields) != 5 or not fields[1].isdigit() or not fields[2].isdigit():
+                raise ParseError(f"{where}: unparsed line {line!r}")
+            path, first, last, kind, reason = fields
+            if kind not in EXCLUSION_CLASSES or not reason.strip():
+                raise ParseError(f"{where}: an exclusion needs a class of {EXCLUSION_CLASSES} and a reason")
+            if not os.path.exists(os.path.join(ROOT, path)):
+                raise ParseError(f"{where}: no file {path}")
+            ranges.append((path, int(first), int(last)))
+    return ranges
+
+
+def excluded(ranges, path, line):
+    return any(path == name and first <= line <= last for name, first, last in ranges)
+
+
 # TEST LIST
 
 def test_passed(name):
@@ -189,10 +249,13 @@ def main():
     line_info = os.path.join(folder, "lines.info")
     branch_info = os.path.join(folder, "branches.info")
     lines = {}
+    per_test = {}
     try:
+        ranges = read_exclusions()
         # verilator_coverage skips lines it does not know, so every file is read here first
         for path in data:
-            read_points(path)
+            name = os.path.basename(path)[:-len(".dat")]
+            per_test[name] = [p for p in read_points(path) if p["t"] == "user"]
         coverage_tool("--write", merged, *data)
         coverage_tool("--filter-type", "line", "--write-info", line_info, merged)
         coverage_tool("--filter-type", "branch", "--write-info", branch_info, merged)
@@ -213,7 +276,7 @@ def main():
     for point in points:
         key = (point["path"], point["l"], point.get("n", ""), point.get("o", ""))
         if point["t"] == "branch":
-            if is_rtl(point["path"]):
+            if is_rtl(point["path"]) and not excluded(ranges, point["path"], int(point["l"])):
                 arms[key] = arms.get(key, 0) + point["count"]
         elif point["t"] == "user":
             cover_points[key] = cover_points.get(key, 0) + point["count"]
@@ -230,7 +293,11 @@ def main():
         hits[0] += 1
         hits[1] += count > 0
 
-    rtl_lines = {path: table for path, table in lines.items() if is_rtl(path)}
+    rtl_lines = {path: {line: count for line, count in table.items()
+                        if not excluded(ranges, path, line)}
+                 for path, table in lines.items() if is_rtl(path)}
+    if ranges:
+        print(f"{len(ranges)} line ranges excluded, see {os.path.relpath(EXCLUSIONS, ROOT)}")
     if not rtl_lines:
         print("no rtl/ source in the coverage data")
         print("0 passed, 1 failed")
@@ -247,8 +314,12 @@ def main():
         total[1] += hit
         total[2] += branch_found
         total[3] += branch_hit
+        short = percent(hit, found) < TARGET or percent(branch_hit, branch_found) < TARGET
         print(f"{path:32} {hit:6} / {found:<5} {percent(hit, found):5.1f}%"
-              f" {branch_hit:6} / {branch_found:<5} {percent(branch_hit, branch_found):5.1f}%")
+              f" {branch_hit:6} / {branch_found:<5} {percent(branch_hit, branch_found):5.1f}%"
+              f"{'  below target' if short else ''}")
+        if short:
+            problems.append(f"{path} below {TARGET:.0f}% in lines or branches")
     print(f"{'total':32} {total[1]:6} / {total[0]:<5} {percent(total[1], total[0]):5.1f}%"
           f" {total[3]:6} / {total[2]:<5} {percent(total[3], total[2]):5.1f}%")
 
@@ -261,11 +332,45 @@ def main():
             if re.search(r"^\s*always(_ff|_comb|_latch)?\b", handle.read(), re.MULTILINE):
                 problems.append(f"{path} has procedural blocks but no coverage data")
 
-    cover_found = sum(found for found, _ in covers.values())
-    cover_hit = sum(hit for _, hit in covers.values())
-    print(f"user cover points: {cover_hit} of {cover_found} hit")
+    print(f"user cover points outside dv/cover: {sum(f for p, (f, _) in covers.items() if not p.startswith('dv/cover/'))}")
     for path, (found, hit) in sorted(covers.items()):
-        print(f"  {path}: {hit} of {found}")
+        if not path.startswith("dv/cover/"):
+            print(f"  {path}: {hit} of {found}")
+
+    # Test plan points, summed over instances and builds
+    mesh_tests = {t["name"] for t in parse_tests(parse_builds())
+                  if "--hierarchical" in parse_builds()[t["build"]]["args"]}
+    plan = {}
+    for name, test_points in per_test.items():
+        for point in test_points:
+            module = point.get("page", "").partition("/")[2]
+            key = (module, point.get("o", ""))
+            entry = plan.setdefault(key, [0, set(), set()])
+            entry[0] += point["count"]
+            if point["count"]:
+                entry[1].add(name)
+                if name in mesh_tests:
+                    entry[2].add(name)
+    listed = {(module, label) for module, labels in COVER_POINTS.items() for label in labels}
+    print(f"{'cover point':44} {'hits':>12} {'tests':>6} {'mesh':>5}")
+    plan_hit = 0
+    for module, labels in COVER_POINTS.items():
+        for label in labels:
+            name = f"{module}.{label}"
+            if (module, label) not in plan:
+                print(f"{name:44} {'missing':>12}")
+                problems.append(f"cover point {name} is not in the data")
+                continue
+            count, hit_by, mesh_by = plan[(module, label)]
+            print(f"{name:44} {count:12} {len(hit_by):6} {len(mesh_by):5}")
+            if count:
+                plan_hit += 1
+            else:
+                problems.append(f"cover point {name} never hit")
+    for module, label in sorted(set(plan) - listed):
+        if module.startswith("sr_cover_"):
+            problems.append(f"cover point {module}.{label} is not in the report's list")
+    print(f"MEASURE cover points {plan_hit} of {len(listed)} hit")
 
     print(f"{len(data)} coverage files merged")
     if failed:
