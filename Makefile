@@ -7,6 +7,7 @@ BUILD     := $(CURDIR)/build
 RTL_F     := rtl/sr_router.f
 BUILDS    := 3d 4d
 TESTS     ?=
+COVERAGE  ?= 0
 
 export TMPDIR := /tmp
 
@@ -27,8 +28,9 @@ lint:
 
 # SIMULATION
 
+# COVERAGE=1 builds every testbench with line and user coverage and keeps each test's data
 test:
-	$(PYTHON) dv/run_tests.py $(TESTS)
+	SR_COVERAGE=$(COVERAGE) SR_BUILD_DIR=$(BUILD) $(PYTHON) dv/run_tests.py $(TESTS)
 
 # ELABORATION
 
@@ -45,10 +47,9 @@ elab:
 
 # COVERAGE
 
+# Report over the data of the last make test COVERAGE=1, without running the tests again
 coverage:
-	rm -rf $(BUILD)/coverage/coverage
-	SR_COVERAGE=1 SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/run_tests.py $(TESTS); \
-	SR_BUILD_DIR=$(BUILD)/coverage $(PYTHON) dv/coverage_report.py $(TESTS)
+	SR_BUILD_DIR=$(BUILD) $(PYTHON) dv/coverage_report.py $(TESTS)
 
 # FORMAL
 

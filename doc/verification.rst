@@ -366,7 +366,16 @@ proof                    engine          result                                 
 Coverage
 ========
 
-``make coverage`` builds every testbench again with Verilator's line and user coverage, runs the selected tests (``TESTS``, the whole list by default) and merges their data with ``verilator_coverage``. ``dv/coverage_report.py`` then reports each file of ``rtl/`` against the 90% target for lines and for branches. The report fails on a line of the data it cannot parse, on a selected test that left no data, on a test that failed and is not a known issue, on data older than ``rtl/``, and on an RTL file with procedural blocks but no data. Coverage is not part of CI.
+Coverage comes from the same runs as the tests. ``make test COVERAGE=1`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so CI runs the suite once. A plain ``make test`` builds without coverage and without the bind modules.
+
+The report fails on any of the following:
+
+- a line of a data file or of the ``lcov`` output of ``verilator_coverage`` that it cannot parse,
+- a selected test that left no data file, including a test that stopped on a failure, because such a test writes no data,
+- a test that failed and is not a known issue, and data older than ``rtl/``,
+- an RTL file with procedural blocks but no data,
+- a file of ``rtl/`` below 90% of its lines or below 90% of its branches,
+- a cover point of its list that is missing from the data or was never hit, and a point of a ``dv/cover`` module that the list does not name.
 
 The figures count what Verilator counts:
 
@@ -374,17 +383,43 @@ The figures count what Verilator counts:
 - A branch is one arm of an ``if`` (including an ``else`` that is not written) or of a conditional operator. Case items count as lines.
 - Points are merged over instances and over the 3D and 4D parameter sets, so an arm counts as taken when any instance took it. Code in a generate branch that neither build elaborates has no points.
 
+Exclusions
+----------
+
+``dv/cover/exclusions.tsv`` lists the line ranges left out of the line and branch figures, one per row with its file, first and last line, class and reason. The class is ``unreachable`` (by construction, in both builds) or ``simulation-only``, and a row without a reason fails the report. A range that is reachable and untested is never excluded. The file holds no row yet.
+
+Cover points
+------------
+
+The cover points of the test plan are SVA ``cover`` statements in bind modules, which reach the design through its module ports only, so internal renames do not break them. The one hierarchical link per module is its ``bind`` statement at the end of the file. The report sums each point over instances, builds and tests and prints its hits, the tests that hit it and how many of those are mesh tests.
+
+=======================  ========================  ==============================================================================
+bind module              bound into                points
+=======================  ========================  ==============================================================================
+``sr_cover_route``       ``sr_route_compute``      ld hop, hd hop, deroute ld+ and ld-, the turn-back deroute at the ld = 0 face,
+                                                   escape E1 and E2, the top row detour and its return up the arrival link, the 4D
+                                                   hold, failure sink
+``sr_cover_reconfig``    ``sr_reconfig``           a record of each kind entering the queue (routing failure, cut, unconfirmed,
+                                                   truncation, epoch change), each phase, the changes idle to labeling, labeling
+                                                   to draining, draining to idle and draining to labeling, a restart while labeling
+``sr_cover_link``        ``sr_output_port``        link down with a head, a body, a tail or a single-flit packet on the pins, and
+                                                   with a flit on the wire (sent in the last ``LinkLatency`` cycles)
+``sr_cover_mesh``        ``tb_mesh``               a link falls while a worm on it has its head two hops past it, a derouted head
+                                                   delivered to a router with a dead link, a link down at a corner and along an
+                                                   edge, a corner node failing, two adjacent nodes failing in the same cycle, an
+                                                   ordered packet delivered after its source raised ``epoch_change_o``
+=======================  ========================  ==============================================================================
+
+A route step is classified from the ports of the route computation (the route offered, the node, destination, arrival port and VC), not from its internal signals, and counts each time a candidate of that kind is offered. Every router's next-hop computation and its re-route computation are counted, the latter also while no re-route is pending, and ``tb_route_compute`` offers every step in its sweeps. The count therefore shows that the RTL produced the step, and the mesh column shows whether a mesh test did.
+
+The mesh points are counted from the mesh's own pins. Packets are followed by the id that the NI models place above the header, and a node counts as failed in the cycle its last link falls. A cycle in which more than half of the routers lose their links is a reset, not a node fault.
+
+The admission outcomes of the local input (admitted, re-selected, fallback) are not in this RTL yet. The report lists them as ``sr_cover_admission`` points, and they fail the report as missing until that bind module is written.
+
 Measured figures
 ----------------
 
-The figures below were measured on commit ``ceb66e7``, before the latest changes to the fault path. The whole list has not yet been run under coverage. These figures come from the two steps of ``make coverage`` run on part of the list:
-
-.. code-block:: sh
-
-   SR_COVERAGE=1 SR_BUILD_DIR=build/coverage python3 dv/run_tests.py --jobs 2 <tests>
-   SR_BUILD_DIR=build/coverage python3 dv/coverage_report.py
-
-Every test of ``tb_route_compute``, ``tb_input_port``, ``tb_alloc``, ``tb_output_port``, ``tb_regs`` and ``tb_label_mesh`` was run, 3D and 4D, which is 93 tests, and 91 of them passed. The 34 mesh tests were not run, so ``sr_local_input.sv`` has no data and the report fails on it, and the other files lack whatever only the mesh reaches. The 16 ``route_enum`` tests were not run either, because their testbench holds the model and no RTL. The report also fails on the two tests below, which left no data.
+The whole list has not yet been run under coverage, so there is no whole-suite figure. A run of the whole list in one build folder (``SR_COVERAGE=1 python3 dv/run_tests.py --jobs 3``) was started on a machine shared with other builds at a load average of 50 to 78 on 8 cores, and was stopped after 60 minutes, in the mesh builds. The figures below are from an earlier run of the unit and label tests only, on commit ``ceb66e7``, with the report of that time, which checked only the totals.
 
 =======================  ============  ========  ==========  ========
 file                     lines         %         branches    %
@@ -407,23 +442,10 @@ file                     lines         %         branches    %
 total                    1358 of 1406  96.6%     418 of 452  92.5%
 =======================  ============  ========  ==========  ========
 
-Two tests failed under coverage. A test that stops on a failure writes no coverage data, so neither is in the figures.
-
-==========================  ====================================================================================
-test                        failure under coverage
-==========================  ====================================================================================
-``label_3d_link_interior``  cycle 1092, router (1,1,1): no word on port 2 for 65 cycles (refresh check, 5 times)
-``out4d_blocked_seed14``    cycle 515: blocked VC 0 holds 13 pool slots, the rule gives 16
-==========================  ====================================================================================
-
-In an ordinary build of the same commit, without coverage, ``out4d_blocked_seed14`` passes, so its failure comes with the coverage build and is not yet explained. ``label_3d_link_interior`` fails there too (cycle 2116, router (2,1,1), no word on port 1 for 65 cycles), so its failure does not come from coverage.
-
-The refresh check of ``tb_label_mesh`` was stricter than the specification, which lets a refresh that falls in the three-cycle send pause of an epoch start go out after it. The check now allows that pause when a start fell in the gap, and ``label_3d_link_interior`` passes in ``make test``.
-
 Uncovered code
 --------------
 
-Each group below was read in the RTL and given one of three classes: unreachable in both builds by construction, assertion or simulation-only code, or reachable and not yet tested. No group of the first two classes was found. The allocator arm is a case of its own, a point that Verilator most likely cannot count.
+The groups below come from that earlier run. Each was read in the RTL and given one of three classes: unreachable in both builds by construction, assertion or simulation-only code, or reachable and not yet tested. No group of the first two classes was found.
 
 ===================  =================  ==============================================================  ==========================
 file                 lines              code                                                            reached by
@@ -444,19 +466,16 @@ file                 lines              code                                    
 ``sr_local_input``   all                no data                                                         any mesh test
 ===================  =================  ==============================================================  ==========================
 
-The first seven groups are reachable and untested by the unit and label tests. The mesh test named is the one whose scenario in the Tests section we expect to reach it, and this is not yet measured, because no mesh test has run under coverage. The join timeout needs a label test that holds every link of one router down from reset for four refresh periods, and no test does that. Draining falls back to labeling only if the labels of one epoch lose stability after the diameter count, and whether the label rule allows that was not worked out, so the group is not classified.
+The first seven groups are reachable and untested by the unit and label tests. The mesh test named is the one whose scenario in the Tests section we expect to reach it, and this is not yet measured. The join timeout needs a label test that holds every link of one router down from reset for four refresh periods, and no test does that. Draining falls back to labeling only if the labels of one epoch lose stability after the diameter count, and whether the label rule allows that was not worked out. The ``DrainingToLabeling`` cover point watches for it, so it fails the report until a test reaches the fallback or the rule is shown to exclude it.
 
-Proposed exclusions
--------------------
+The local-port arm of ``can_request`` in ``sr_vc_alloc.sv`` line 37 and ``sr_sw_alloc.sv`` line 38 is most likely a point that Verilator folds away for port 0, while the allocator tests drive requests from the local port. This was not confirmed in the generated code, so it is not excluded.
 
-None is applied. One is proposed:
+CI time
+-------
 
-- ``sr_vc_alloc.sv`` line 37 and ``sr_sw_alloc.sv`` line 38, the local-port arm of ``can_request``. The function is called with a constant port number, and we expect that Verilator folds the call for port 0 together with the arm's counter, while the allocator tests drive requests from the local port. This was not confirmed in the generated code, and it should be before the exclusion is added.
+CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test COVERAGE=1`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built, takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it), starts the longest tests first from the wall times of the last run in the build folder, or with the mesh tests first in a fresh clone, and prints the wall time and CPU seconds of every build and test and of the run.
 
-Cover points
-------------
-
-The test plan above names no cover points, and neither ``rtl/`` nor ``dv/`` holds a covergroup or a cover property, so the user coverage of these runs has no points (``coverage_report.py`` prints 0 of 0). ``tb_regs`` counts the meeting cases of the register map in its own counters and fails a scenario that misses one of them. No other testbench counts cases, and no script collects these counts. The cover points that the requirements ask for are therefore still to be defined.
+The cycle counts in ``dv/tests/*.list`` are watchdog budgets and do not set the length of a scenario, so no test was shortened. The CI wall time of this schedule was not measured, and neither was the cost of the coverage build on the mesh tests. The estimate for two cores is the CPU seconds of the whole run, which the runner now prints, divided by two, and it has not been made yet.
 
 Mutants
 =======
