@@ -442,6 +442,8 @@ file                     lines         %         branches    %
 total                    1358 of 1406  96.6%     418 of 452  92.5%
 =======================  ============  ========  ==========  ========
 
+``out4d_blocked_seed14`` fails in the coverage build (cycle 515, blocked VC 0 holds 13 pool slots where the rule gives 16) and passes in the plain build. The failure does not come from coverage. The ``blocked`` scenario was run with seeds 1 to 30 on both ``unit_out4d`` binaries of this version, and each fails on two seeds: the plain build on seeds 9 (cycle 514, 12 slots) and 20 (cycle 510, 14 slots), the coverage build on seeds 14 and 19. The coverage build evaluates the testbench's processes in another order, so the same seed draws other random values, and the check that VC 0 reaches exactly 16 pool slots fails in some random states of either build. Whether the design or the check is wrong has not been traced, and it is listed as a known issue in the README.
+
 Uncovered code
 --------------
 
