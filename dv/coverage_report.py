@@ -343,7 +343,8 @@ def main():
     plan = {}
     for name, test_points in per_test.items():
         for point in test_points:
-            module = point.get("page", "").partition("/")[2]
+            # A parameterized module carries its parameter set after a double underscore
+            module = point.get("page", "").partition("/")[2].split("__")[0]
             key = (module, point.get("o", ""))
             entry = plan.setdefault(key, [0, set(), set()])
             entry[0] += point["count"]
