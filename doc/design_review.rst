@@ -328,7 +328,32 @@ The settlements of E10, E12, E13 and E14 were given, while the two designers wer
    * - H6
      - The first rule for the lookahead word accepts any kept word of the route epoch while the router drains. A neighbor that restarts the same epoch from scratch without a label change leaves the draining router routing on that neighbor's from-scratch masks, and a word taken in draining stays latched after the router returns to labeling.
      - minor
-     - Open. Proposed: in draining accept only words whose count is at least the diameter minus one, and state that a count falling below the diameter returns the router to labeling.
-     - None yet.
+     - Closed. In draining a kept word of the route epoch is taken only with a count of at least the diameter minus one, and a round that ends with a count below the diameter returns the router to labeling.
+     - ``label_3d_drain_restart`` and ``label_4d_drain_restart`` (label bench). A corner router restarts its target epoch while its neighbor drains, and the bench checks every cycle that no lookahead word in use has a count below the diameter minus one. Before the change the 3D test failed on the restarted word.
 
 The reviewer also found sound: the lookahead word never drops while the link is up, a port cannot stay out of use for good, the new rule does not keep an epoch from completing, E14 adds no re-route, so a head is still re-routed at most once per router for a failing next hop, the cut-record queue peaks at exactly four entries with no deadlock against the controller's queue or the hold, and the hold bound of E13 is exact (``d + 288`` in 3D and ``d + 376`` in 4D with 22 records). Not checked: the stability claim beyond the protocol model's scope, the reset of one router during a hold, ordered packets across a bounce, and node removal against a held port. The reviewer noted that node removal can report completion while an output port still holds records that have not reached the queue.
+
+Epochs of parts that join
+=========================
+
+The cases below were found while the epoch rules were revised for parts of the mesh that join. They were not given to a separate reviewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - J1
+     - The mesh is cut in two by link failures, the two parts run different numbers of epochs, and a link between them comes up when they are exactly eight epochs apart. Neither epoch is newer than the other, so neither part starts the other's epoch and the routers at the seam wait for each other's words without end.
+     - serious
+     - Epochs are ordered for the join by a rule under which exactly one of two different epochs wins, the top bit deciding at distance eight. A router in idle that hears a winning epoch eight or more after its own steps one epoch forward, and then starts the winning epoch by the serial rule (Joining parts).
+     - ``label_3d_join_8`` and ``label_4d_join_8`` (label bench), the join runs of ``sr_epoch_messages``.
+   * - J2
+     - The same cut with the parts nine epochs apart. After the link rise the part that is seven epochs ahead by the serial rule labels its next epoch, which lies eight after the other part's ``active``. The other part ignored that word, kept waiting in its own rounds for a word of its target epoch from across the seam, and never ran.
+     - serious
+     - A port whose last word is far is left out of the rounds and of the lowest neighbor count, so the losing router runs its target epoch and then starts the winning one.
+     - ``label_3d_join_9`` and ``label_4d_join_9`` (label bench), the join runs of ``sr_epoch_messages``.

@@ -14,6 +14,7 @@ const
   LOG_SIZE: 4;
   LATE_MAX: 12;         -- far end of a link sees the change this many cycles late
   SETTLE: 80;           -- cycles from the last event to every router running its epoch
+  SETTLE_JOIN: 200;     -- the same for two parts that join
 
 -- TYPES
 type
@@ -56,6 +57,7 @@ type
     old_heads: Heads;                 -- drain count
     new_heads: Heads;
     parked: boolean;                  -- head whose only port is down
+    far: array [Port] of Epoch;       -- far word heard on the port, else undefined
   end;
 
   TriggerEntry: record
@@ -84,8 +86,9 @@ var
   trigger_log: array [0..LOG_SIZE-1] of TriggerEntry;
   log_count: 0..LOG_SIZE;
   events_left: 0..EVENTS;
-  quiet: 0..SETTLE;                               -- cycles since the last event
+  quiet: 0..SETTLE_JOIN;                          -- cycles since the last event
   moves_left: 0..MOVES;
+  join: boolean;                                  -- the z = 0 layer is cut off and joins
 
 -- MESH
 function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
@@ -130,10 +133,12 @@ begin
   return x + XS * y + XS * YS * z;
 end;
 
--- faults present before the run: (0,0,1)-(0,0,2) and (0,0,0)-(0,1,0)
+-- faults present before the run: (0,0,1)-(0,0,2) and (0,0,0)-(0,1,0), and in
+-- the join runs every link between z = 0 and z = 1
 function initially_up(n: Node; p: Port): boolean;
 begin
   if !has_port(n, p) then return false; endif;
+  if join & ((coord_z(n) = 0 & p = 4) | (coord_z(n) = 1 & p = 5)) then return false; endif;
   if (n = node_at(0, 0, 1) & p = 4) | (n = node_at(0, 0, 2) & p = 5) then return false; endif;
   if (n = node_at(0, 0, 0) & p = 2) | (n = node_at(0, 1, 0) & p = 3) then return false; endif;
   return true;
@@ -181,6 +186,22 @@ begin
   return a = b | newer(b, a);
 end;
 
+-- exactly one of two different epochs beats the other
+function beats(a: Epoch; b: Epoch): boolean;
+begin
+  return newer(a, b) | (distance(a, b) = HALF & a >= HALF);
+end;
+
+function is_far(n: Node; e: Epoch): boolean;
+begin
+  return beats(e, router[n].epoch) & distance(e, router[n].active) >= HALF;
+end;
+
+function settle_bound(): 0..SETTLE_JOIN;
+begin
+  if join then return SETTLE_JOIN; else return SETTLE; endif;
+end;
+
 -- PN RULE
 function pn_unsafe(self_removed: boolean; bad: PortFlags; s: Sub): boolean;
 begin
@@ -202,7 +223,7 @@ begin
   endfor;
   for i: 0..LOG_SIZE-1 do
     if i < log_count then
-      if not_newer(trigger_log[i].epoch, e) then
+      if join | not_newer(trigger_log[i].epoch, e) then
         if trigger_log[i].removal then
           gone[trigger_log[i].node] := true;
         else
@@ -285,6 +306,8 @@ var
   reach: array [Node] of boolean;
   grew: boolean;
 begin
+  -- the parts number their epochs apart, so the join runs check labels once settled
+  if join then return; endif;
   fixpoint(router[n].epoch, fix);
   assert router[n].shadow = fix[n] "stable labels differ from the PN fixpoint";
   for p: Port do
@@ -333,7 +356,7 @@ begin
   next := DIAMETER;
   if router[n].count < DIAMETER then next := router[n].count + 1; endif;
   for p: Port do
-    if router[n].link_up[p] then
+    if router[n].link_up[p] & isundefined(router[n].far[p]) then
       if !router[n].fresh[p] then
         complete := false;
       elsif router[n].kept_new[p].count < next then
@@ -389,6 +412,7 @@ begin
   router[n].link_up[p] := alive[n][p];
   router[n].pending[p] := alive[n][p];
   router[n].neighbor_removed[p] := false;
+  undefine router[n].far[p];
   if !alive[n][p] then
     undefine router[n].kept_active[p];
     if park then
@@ -416,7 +440,11 @@ begin
   undefine inbox[n][p];
   if !router[n].link_up[p] then return; endif;   -- link controller drops it
 
-  assert distance(w.epoch, router[n].epoch) != HALF "epoch too far apart to compare";
+  undefine router[n].far[p];
+  if is_far(n, w.epoch) then
+    router[n].far[p] := w.epoch;     -- kept until it can be started
+    return;
+  endif;
   if newer(w.epoch, router[n].epoch) then
     start_epoch(n, w.epoch);
   endif;
@@ -485,6 +513,47 @@ begin
   else
     router[n].old_heads := router[n].old_heads + 1;
   endif;
+end;
+
+-- a far word is started once it is newer than active, and in idle it starts a step
+procedure look_far(n: Node);
+var
+  best: Epoch;
+  found: boolean;
+  any_far: boolean;
+begin
+  found := false;
+  any_far := false;
+  for p: Port do
+    if !isundefined(router[n].far[p]) then
+      if newer(router[n].far[p], router[n].epoch) & newer(router[n].far[p], router[n].active) then
+        if !found | distance(router[n].far[p], router[n].active) > distance(best, router[n].active) then
+          best := router[n].far[p];
+        endif;
+        found := true;
+        undefine router[n].far[p];
+      elsif is_far(n, router[n].far[p]) then
+        any_far := true;
+      else
+        undefine router[n].far[p];
+      endif;
+    endif;
+  endfor;
+  if found then
+    start_epoch(n, best);
+  elsif any_far & router[n].phase = Idle then
+    start_epoch(n, (router[n].active + 1) % EPOCHS);
+  endif;
+end;
+
+-- once a join run has settled every router runs the fixpoint of the joined mesh
+procedure check_joined();
+var fix: LabelMap;
+begin
+  fixpoint(router[0].active, fix);
+  for n: Node do
+    assert router[n].act = fix[n] "labels after the join differ from the PN fixpoint";
+  endfor;
 end;
 
 -- CYCLE
@@ -564,6 +633,10 @@ begin
   -- an old head in a stable router is allocated within a cycle, as the
   -- old routing function is deadlock-free
   for n: Node do
+    look_far(n);
+  endfor;
+
+  for n: Node do
     if router[n].phase = Labeling & forall p: Port do !router[n].link_up[p] endforall then
       round_check(n);
     endif;
@@ -574,7 +647,10 @@ begin
       run_epoch(n);
     endif;
   endfor;
-  if quiet < SETTLE then quiet := quiet + 1; endif;
+  if quiet < settle_bound() then
+    quiet := quiet + 1;
+    if join & quiet = settle_bound() then check_joined(); endif;
+  endif;
 
   for n: Node do
     for p: Port do
@@ -701,17 +777,19 @@ ruleset n: Node; p: Port; old: boolean do
 endruleset;
 
 -- START
-ruleset pattern: 0..1 do
-startstate
+-- mode 0 is the fault run. Modes 1 to 4 cut z = 0 off with its epoch 8 or 9
+-- after the rest (1, 2) or before it (3, 4), and the link back is the one event.
+procedure start_run(pattern: 0..1; mode: 0..4);
 var fix: LabelMap;
 begin
+  join := mode != 0;
   latency_pattern := pattern;
   undefine wire;
   undefine late_node;
   undefine late_port;
   undefine late_delay;
-  events_left := EVENTS;
-  quiet := SETTLE;
+  if join then events_left := 1; else events_left := EVENTS; endif;
+  quiet := settle_bound();
   moves_left := MOVES;
   log_count := 0;
   undefine trigger_log;
@@ -724,7 +802,14 @@ begin
   endfor;
   for n: Node do
     router[n].epoch := START_EPOCH;
-    router[n].active := START_EPOCH;
+    switch mode
+      case 1: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
+      case 2: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
+      case 3: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
+      case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
+    endswitch;
+    router[n].active := router[n].epoch;
+    undefine router[n].far;
     router[n].phase := Idle;
     router[n].removed := false;
     router[n].act := fix[n];
@@ -749,6 +834,12 @@ begin
   router[node_at(0, 0, 1)].new_heads := 1;
   router[node_at(0, 1, 1)].new_heads := 1;
 end;
+
+ruleset pattern: 0..1; mode: 0..4 do
+startstate
+begin
+  start_run(pattern, mode);
+end;
 endruleset;
 
 -- PROPERTIES
@@ -759,12 +850,12 @@ invariant "no old-epoch head after the epoch ran"
 
 invariant "epochs stay comparable"
   forall a: Node do forall b: Node do
-    distance(router[a].epoch, router[b].epoch) != HALF &
+    (join | distance(router[a].epoch, router[b].epoch) != HALF) &
     not_newer(router[a].active, router[a].epoch)
   endforall endforall;
 
-invariant "every router runs the newest epoch within SETTLE cycles"
-  quiet = SETTLE ->
+invariant "every router runs the newest epoch within the settle bound"
+  quiet = settle_bound() & (join -> events_left = 0) ->
   forall a: Node do
     router[a].phase = Idle & router[a].old_heads = 0 &
     forall b: Node do router[b].active = router[a].active endforall

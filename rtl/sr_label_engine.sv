@@ -53,6 +53,16 @@ module sr_label_engine
     return (distance != '0) && !distance[EpochWidth-1];
   endfunction
 
+  // Serial comparison with half the ring broken by the top bit, so exactly one of two
+  // distinct epochs beats the other
+  function automatic logic epoch_beats(sr_epoch_t a, sr_epoch_t b);
+    sr_epoch_t distance;
+    distance = a - b;
+    return epoch_newer(
+        a, b
+    ) || ((distance == sr_epoch_t'(1 << (EpochWidth - 1))) && a[EpochWidth-1]);
+  endfunction
+
   // The controller starts an epoch as soon as it holds one, so the first start marks it
   logic held_q;
   logic epoch_valid;
@@ -163,6 +173,7 @@ module sr_label_engine
   // A router without an epoch, or alone, takes any word. The choice is registered, so the
   // controller compares the epoch with its own state again before it starts one.
   logic [NumNetPorts-1:0] rx_newer;
+  logic [NumNetPorts-1:0] rx_far;  // beats target but lies eight or more after active
   logic [NumNetPorts-1:0][EpochWidth:0] newer_key;  // valid bit over the distance from active
   logic [EpochWidth:0] newer_max;
   logic newer_any;
@@ -172,13 +183,20 @@ module sr_label_engine
   logic offered_q;  // newer_valid_o in the last cycle
   logic alone_q;  // every link was down since the epoch was last adopted
 
-  // Candidates lie within seven epochs after active, so the newest has the largest distance
+  // Candidates lie within seven epochs after active, so the newest has the largest distance.
+  // A far word in idle offers active + 1, a step towards it, and loses to any newer word.
   always_comb begin
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
+      sr_epoch_t ahead;
+      ahead = rx_word_q[n].epoch - epoch_i.active;
       rx_newer[n] = known_q[n] &&
           (!epoch_valid || alone_q || (epoch_newer(rx_word_q[n].epoch, epoch_i.target) &&
                                        epoch_newer(rx_word_q[n].epoch, epoch_i.active)));
-      newer_key[n] = rx_newer[n] ? {1'b1, rx_word_q[n].epoch - epoch_i.active} : '0;
+      rx_far[n] = known_q[n] && epoch_valid && !alone_q && ahead[EpochWidth-1] &&
+          epoch_beats(rx_word_q[n].epoch, epoch_i.target);
+      if (rx_newer[n]) newer_key[n] = {1'b1, ahead};
+      else if (rx_far[n] && !labeling) newer_key[n] = {1'b1, sr_epoch_t'(1)};
+      else newer_key[n] = '0;
     end
   end
 
@@ -389,7 +407,7 @@ module sr_label_engine
   always_comb begin
     count_t [NumNetPorts-1:0] peer_count;
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
-      if (!link_up_q[n]) peer_count[n] = '1;
+      if (!link_up_q[n] || rx_far[n]) peer_count[n] = '1;
       else if (target_valid[n]) peer_count[n] = target_word[n].stability;
       else peer_count[n] = '0;
     end
@@ -436,7 +454,8 @@ module sr_label_engine
   logic    [ NumNetPorts-1:0] shadow_alive_q;
 
   assign fresh_all  = fresh_q | arrive_next_q;
-  assign round_done = &(fresh_all | ~link_up_q);
+  // A port whose neighbor runs a far epoch waits outside the rounds until this router catches up
+  assign round_done = &(fresh_all | ~link_up_q | rx_far);
   assign count_step = (count_q < diameter_q) ? {1'b0, count_q} + 1'b1 : {1'b0, diameter_q};
   assign count_cap  = {1'b0, peer_min_q} + 1'b1;
   assign count_next = (count_cap < count_step) ? count_t'(count_cap) : count_t'(count_step);
@@ -571,9 +590,10 @@ module sr_label_engine
   // LOOKAHEAD WORDS
 
   // A neighbor that has just started an epoch shows optimistic labels, so routes are made
-  // only from final labels: a stable count, or the target epoch while this router drains.
-  // The last such word stays in use until the link falls, because an input VC cuts a worm
-  // whose port leaves use.
+  // only from final labels: a stable count, or in draining a count of the diameter minus
+  // one. A neighbor that restarts the target epoch shows a lower count, so its fresh words
+  // are never taken. The last such word stays in use until the link falls, because an input
+  // VC cuts a worm whose port leaves use.
   logic                          draining;
   logic        [NumNetPorts-1:0] route_final;  // kept word of the route epoch qualifies
   sr_sb_word_t [NumNetPorts-1:0] route_word;
@@ -586,8 +606,10 @@ module sr_label_engine
     logic [1:0] final_hit;
 
     for (genvar b = 0; b < 2; b++) begin : g_hit
+      logic near_stable;
+      assign near_stable = ({1'b0, bank_word_q[b][n].stability} + 1'b1) >= {1'b0, diameter_q};
       assign final_hit[b] = bank_valid_q[b][n] && (bank_word_q[b][n].epoch == epoch_i.route) &&
-          (bank_stable_q[b][n] || draining);
+          (bank_stable_q[b][n] || (draining && near_stable));
     end
 
     assign route_final[n] = |final_hit;
@@ -776,6 +798,20 @@ module sr_label_engine
         newer_any && rx_newer[n] |->
         sr_epoch_t'(rx_word_q[n].epoch - epoch_i.active) <=
         sr_epoch_t'(newer_pick - epoch_i.active));
+  end
+
+  // A far word never counts as newer, and in idle it always offers a step
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_far
+    FarNotNewer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_far[n] && rx_newer[n]));
+
+    FarSteps :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rx_far[n] && !labeling |-> newer_any);
+
+    // Lookahead words of the route epoch carry a count of at least the diameter minus one
+    FinalNearStable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) route_final[n] |->
+        ({1'b0, route_word[n].stability} + 1'b1) >= {1'b0, diameter_q});
   end
 
   // A changed label, removal flag or last-plane hd bit in a kept word restarts the count

@@ -270,6 +270,12 @@ module tb_label_mesh
     longint      worst_run;
     longint      worst_settle;
 
+    bit          merging;        // two parts of the mesh are joining, claims are not kept
+    int unsigned restart_node;   // router that restarts its target epoch
+    int unsigned restart_watch;  // its neighbor, draining while it restarts
+    longint      restart_at;
+    int unsigned restart_words;  // restarted words that reached the draining neighbor
+
     string       scenario;
     int unsigned seed;
     bit          trace;
@@ -571,6 +577,9 @@ module tb_label_mesh
               rx_fresh[n][p-1] = 1;
               rx_epochs[n][p-1][w.word.epoch] = 1'b1;
               rx_at[n][p-1] = cycle;
+              if (restart_at >= 0 && n == restart_watch && m == restart_node && epoch_state[n].phase == EpochDraining &&
+                  w.word.epoch == epoch_state[n].target && int'(w.word.stability) + 1 < int'(diameter_value))
+                restart_words++;
             end
           end
           sb_in[n][p-1] = in_word;
@@ -807,6 +816,10 @@ module tb_label_mesh
         check_soft(end_up[n][p-1], "port up while down", $sformatf("%s: port %0d in use while its link is down", node_text(n), p));
         check_soft(rx_fresh[n][p-1], "port up without word",
                    $sformatf("%s: port %0d in use before a word arrived since the link came up", node_text(n), p));
+        // Final labels only: a stable count, or the diameter minus one taken while draining
+        check_soft(int'(kept_word[n][p-1].stability) + 1 >= int'(diameter_value), "lookahead not final",
+                   $sformatf("%s: lookahead word on port %0d has stability %0d (%s)", node_text(n), p,
+                             kept_word[n][p-1].stability, word_text(kept_word[n][p-1])));
       end
 
       check_words(n);
@@ -889,6 +902,8 @@ module tb_label_mesh
 
     function void add_claim(claim_kind_e kind, int unsigned n, longint g, logic [MaxSubnets-1:0][1:0] labels);
       claim_t c;
+      // The parts number their epochs apart, so generations do not name one fault map
+      if (merging) return;
       c.kind = kind;
       c.node = n;
       c.gen = g;
@@ -1550,6 +1565,106 @@ module tb_label_mesh
         if (has_port(n, p)) schedule_link(at + 20 + urange(1, 6), n, p, 1, urange(0, MaxSkew), chance(50));
     endtask
 
+    // A corner router takes its target seven epochs past its active epoch with override
+    // writes for its missing x- port, which change no label, and restarts the target with
+    // one more write while its x+ neighbor drains
+    task run_drain_restart();
+      int unsigned guard;
+      int unsigned value;
+      restart_node = 0;
+      restart_watch = far_node(0, 1);
+      schedule(cycle + 1, EventDrain, restart_node, 0, 2500);
+      schedule(cycle + 1, EventDrain, restart_watch, 0, 2500);
+      value = 0;
+      for (int i = 0; i < 7; i++) begin
+        value ^= 1 << 1;
+        schedule(cycle + 3 + 4 * i, EventOverride, restart_node, 0, value);
+      end
+      guard = 0;
+      forever begin
+        step();
+        guard++;
+        if (pending.size() == 0 && epoch_state[restart_node].phase == EpochDraining &&
+            epoch_state[restart_watch].phase == EpochDraining &&
+            sr_epoch_t'(epoch_state[restart_node].target - epoch_state[restart_node].active) == sr_epoch_t'(7))
+          break;
+        if (guard > RunBound) fail("the restarting router and its neighbor never drained together with the target seven ahead");
+      end
+      $display("%s: %s and %s drain epoch %0d, restart at cycle %0d", test_name, node_text(restart_node),
+               node_text(restart_watch), epoch_state[restart_node].target, cycle + 1);
+      begin
+        sr_epoch_t held;
+        held = epoch_state[restart_node].target;
+        value ^= 1 << 1;
+        schedule(cycle + 1, EventOverride, restart_node, 0, value);
+        restart_at = cycle + 1;
+        restart_words = 0;
+        repeat (6) begin
+          step();
+          if (started[restart_node] === 1'b1) break;
+        end
+        check(started[restart_node] === 1'b1 && epoch_state[restart_node].target == held &&
+              epoch_state[restart_node].phase == EpochLabeling,
+              $sformatf("%s did not restart epoch %0d from scratch", node_text(restart_node), held));
+      end
+      // A restart keeps the epoch number, so routers that already ran it run nothing new.
+      // Both holders run it once their drain bits clear, and a last write starts an epoch
+      // that every router runs.
+      guard = 0;
+      while (!(epoch_state[restart_node].phase == EpochIdle && epoch_state[restart_watch].phase == EpochIdle)) begin
+        step();
+        guard++;
+        if (guard > RunBound + 2500) fail("the restarted epoch was not run once the drain bits cleared");
+      end
+      value ^= 1 << 1;
+      schedule(cycle + 3, EventOverride, restart_node, 0, value);
+      settle("restart while the neighbor drains", RunBound);
+      check(restart_words > 0, $sformatf("%s never received a word of the restarted labeling while draining",
+                                         node_text(restart_watch)));
+      $display("%s: %0d words of the restarted labeling reached %s while it drained", test_name, restart_words,
+               node_text(restart_watch));
+      restart_at = -1;
+    endtask
+
+    // Cuts the mesh between x = half - 1 and x = half, runs epochs on the low side until
+    // it is the given number of epochs ahead, and joins the two parts in one cycle
+    task run_join(int unsigned apart);
+      int unsigned half;
+      int unsigned low;
+      int unsigned high;
+      int unsigned steps;
+      int unsigned value;
+      int unsigned seam[$];
+      half = SizeX / 2;
+      low = node_at(0, 0, 0, 0);
+      high = node_at(SizeX - 1, 0, 0, 0);
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        sr_coords_t at;
+        at = node_coords(n);
+        if (at[0] == sr_coord_t'(half - 1)) seam.push_back(n);
+      end
+      foreach (seam[i]) schedule_link(cycle + 5, seam[i], 1, 0, urange(0, MaxSkew), chance(50));
+      settle("mesh cut in two", RunBound);
+
+      steps = (apart - int'(sr_epoch_t'(epoch_state[low].active - epoch_state[high].active))) & 15;
+      $display("%s: low part runs epoch %0d, high part %0d, %0d more epochs on the low part", test_name,
+               epoch_state[low].active, epoch_state[high].active, steps);
+      value = 0;
+      for (int unsigned i = 0; i < steps; i++) begin
+        value ^= 1 << 1;
+        schedule(cycle + 3, EventOverride, low, 0, value);
+        settle($sformatf("low part epoch step %0d", i + 1), RunBound);
+      end
+      check(sr_epoch_t'(epoch_state[low].active - epoch_state[high].active) == sr_epoch_t'(apart),
+            $sformatf("parts run epochs %0d and %0d, not %0d apart", epoch_state[low].active, epoch_state[high].active, apart));
+
+      merging = 1;
+      foreach (seam[i]) schedule_link(cycle + 5, seam[i], 1, 1, 0);
+      settle($sformatf("parts joined %0d epochs apart", apart), RunBound);
+      merging = 0;
+      $display("%s: joined parts run epoch %0d", test_name, epoch_state[low].active);
+    endtask
+
     // Runs until some router leaves idle, at most the given cycles
     task wait_phase(sr_epoch_phase_e phase, int unsigned router, int unsigned limit);
       repeat (limit) begin
@@ -1749,6 +1864,12 @@ module tb_label_mesh
 
         "records": run_record_queue();
 
+        "drain_restart": run_drain_restart();
+
+        "join_8": run_join(8);
+
+        "join_9": run_join(9);
+
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
     endtask
@@ -1773,6 +1894,9 @@ module tb_label_mesh
       record_test = 0;
       pop_now = 0;
       epoch_pushes = 0;
+      merging = 0;
+      restart_at = -1;
+      restart_words = 0;
       for (int unsigned n = 0; n < NumNodes; n++) begin
         rst_n[n] = 1'b0;
         cmd[n] = '0;
