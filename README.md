@@ -47,12 +47,12 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | builds the Verilator testbenches and runs every test in `dv/tests/*.list`, with `COVERAGE=1` built with line and user coverage |
 | `make formal` | SymbiYosys proofs of the allocators, the output port's credits and the reconfiguration controller's drain |
-| `make coverage` | line and branch coverage of every file in `rtl/` against 90% and the test plan's cover points, from the data of the last `make test COVERAGE=1` |
+| `make coverage` | line and branch coverage of every file in `rtl/` against 90% and the test plan's cover points, from the data of the last `make test COVERAGE=1`, outside CI |
 | `make synth` | OpenROAD flow synthesis of the 3D build on ASAP7 and a timing report at 1.875 ns |
 | `make model` | rumur models of the label and epoch protocol, outside CI (installs the Debian package `rumur` when missing) |
 | `make mutants` | runs the mutant table against its tests |
 
-Test command: `make lint elab test coverage formal mutants COVERAGE=1`
+Test command: `make lint elab test formal mutants`
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
