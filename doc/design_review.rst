@@ -357,3 +357,67 @@ The cases below were found while the epoch rules were revised for parts of the m
      - serious
      - A port whose last word is far is left out of the rounds and of the lowest neighbor count, so the losing router runs its target epoch and then starts the winning one.
      - ``label_3d_join_9`` and ``label_4d_join_9`` (label bench), the join runs of ``sr_epoch_messages``.
+
+Review of the far face rules
+============================
+
+The rules that route traffic for the far ld face of the last plane (the far face run, the extended top row detour, the far top corner guard and the turn at the far face in row ``top - 2`` of the inc network) were written as a self-contained note and given to one reviewer who had no part in them. The reviewer read the note, the specification's Routing section, the reference model and the enumeration bench, and ran copies of the model with new modes: a dependency graph of the whole superset over every usable mask an epoch, a stale word or a re-route can present, at 20 extents; every interleaving of the old and the new routing function for each single fault, with re-routes anywhere; and the existing modes at 11 small extents. The RTL was not read. This review replaces the finding of the routing review that the ld channels of a last-plane row turn back only at the ld = 0 face.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - F1
+     - On a 4x2x4 mesh (``extent[y] = 1``) a packet from (0,0,0) for the far top corner (0,1,3) steps onto the far face at (0,0,3) and carries y+. The link (0,0,3)-(0,1,3) fails. The far face turn exists only in row ``top - 2``, which this mesh lacks, so the packet has no candidate and is sunk. The specification said that no packet under way is lost, with no condition on the extents.
+     - minor
+     - The residual is stated with its counts (4 packet states on 4x2x4, 9 on 3x3x2x3) under Residual failures.
+     - The reviewer's runs of the model at small extents. No test in the suite runs these extents.
+
+The reviewer also found sound: the superset's dependency graph is acyclic at every extent tried, including extents of 0, 1 and 2 along hd or ld, and a copy with the turn at both faces in every row gives a cycle at once, so the check can fail; no packet under way is lost and no cycle appears in any interleaving of the old and new functions for a single fault on the 4x4x4 and 3x3x3x3 meshes, ordered packets included; the guard at an hd offset of at most two never leaves a packet without a candidate on a fault-free mesh. Not checked: the RTL against the model (the route computation tests do that), epoch mixes with two faults, and ``alive`` masks other than all ones and all zeros.
+
+Review of the epoch join
+========================
+
+The join rule of Joining parts (J1 and J2) and the close of H6 were given, after their RTL was written, to one reviewer who had no part in them. The reviewer read the requirements, the architecture notes and the changed specification, ran the message model as it stands, and ran copies of it with the reviewer's own encoding of the rules for a ring of parts, the seven-ahead restart and a second fault during a join. The RTL was not read. The findings below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - K1
+     - On a 2x2x3 mesh with every x and y link down, four columns run epochs 14, 2, 6 and 10, and the z = 0 seam links of the ring rise in one cycle. Each seam router starts the neighbor epoch four newer, giving targets 3, 7, 15 and 11. Each router then sees one neighbor as far and leaves it out, and waits in its rounds for the other, around the ring. No router runs again. The order that decides a join is total but not transitive, so three or more parts that meet in a cycle can wait on each other for good.
+     - serious
+     - Open. A join order without cycles across parts (a key in the word that does not wrap), or a stated limit of two parts per join with a ring run in the model.
+     - The reviewer's copy of the message model. No test in the suite.
+   * - K2
+     - Parts at epochs 8 and 0 join. The winning seam router keeps routing into the losing router with that router's stable epoch-1 word and tags the heads 8. The losing router starts epoch 3 for a fault of its own. At its input 8 is newer than its target, so the heads do not count as old, and it runs 3 with them queued, honoring routes made from older labels.
+     - serious
+     - Open. A head from a port whose neighbor's epoch is neither ``active`` nor ``target`` counts as old and is re-routed, or a route carries the epoch of the lookahead word it was made from.
+     - The reviewer's case worked by hand. No test in the suite.
+   * - K3
+     - After a join at distance nine the losing part runs its target and starts the winning epoch, which is seven ahead. A link fails at two routers that are seven ahead, and both restart that epoch without a new number. Routers that already ran it keep labels that the fault has made wrong.
+     - serious
+     - Open. A trigger while ``target`` is seven ahead is deferred until the run and then starts ``target + 1``, or an idle router starts an epoch when a word of its active epoch changes labels or removal. The restart without a new number is older than the join rule, which makes it common.
+     - The reviewer's copy of the message model. No test in the suite.
+   * - K4
+     - A router whose every live neighbor is far has no rule for the end of a round, and the model checks rounds only when a word arrives, so the router never ends one.
+     - minor
+     - Open. Such a router ends a round every cycle, in the specification and the model.
+     - The reviewer's copy of the message model.
+   * - K5
+     - A trigger moves the winning part's epoch past the wrap during a join, so the losing part's epoch wins after it has run it with the seam neighbor counted as safe. The stepping labels are then not always replaced by a later labeling.
+     - minor
+     - Open. Relabel when a port that was far or left out at the run later sends a word of the active epoch.
+     - The reviewer's copy of the message model. No wrong final label was shown.
+
+The reviewer also found sound: exactly one of two different epochs wins at every distance, across the wrap included; no two seam routers wait on each other or both start each other's epoch in a join of two parts; every start is newer than the target it replaces, so epochs never go backward at a router with a live link; a losing router runs at most two extra epochs in a clean join of two parts; local triggers in one cycle merge; and the H6 fix can neither stall routing nor let a restarted word become a lookahead word. Not checked: the 3,000-cycle bound in numbers, a router reset during a join, the epoch-change indication and ``settled`` across joins, ordered flows, the 4D build and the pipeline model.

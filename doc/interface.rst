@@ -297,7 +297,7 @@ Residual failures
 
 With one dead link or one faulty node, and a healthy source and destination, every pair of the 4x4x4 and 3x3x3x3 meshes arrives on every path within twice the mesh diameter, and no fault set gives a channel dependency cycle.
 
-A packet already under way when a single fault appears also arrives, unless it was on the failed link or at the failed node.
+A packet already under way when a single fault appears also arrives, unless it was on the failed link or at the failed node. This holds on every mesh whose last plane has at least three rows along its hd dimension (``extent[hd]`` at least 2). With two such rows the far top corner rules have no row ``top - 2`` to turn in, and a packet that stepped onto the far face in the lower row, for the far top corner across the link that fails, is lost. The route enumeration counts 4 such packet states on the 4x2x4 mesh and 9 on the 3x3x2x3 mesh, against 8 and 18 before the far face rules.
 
 With two faults the paper's routing-failure cases of Section 4 remain. For the required corner cases the enumeration finds these failing pairs:
 
