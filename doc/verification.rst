@@ -181,6 +181,21 @@ The rows marked before were measured before the sender's limit on each VC's pool
 
 The 3D figures are fractions of the bisection bound of 1 flit per node per cycle.
 
+Packet admission trial
+----------------------
+
+Packet admission with occupancy caps on the pool was built and run on a copy of the design: the length of a packet in its head and checked at the local input, caps of 15 pool slots per VC and 17 per class in place of the share limit, and a head granted an output VC only when that VC could send ``min(L, 4)`` flits at once, with the plain wormhole rule after 32 refused cycles. It is not part of this version, because it lowered every sweep and failed ``o1_response_drain``. The rows below are from ``make test`` in one ``.ci/run`` on that copy, which also carried the far face rules and the epoch join. The sweeps were stopped after the loads shown.
+
+=====================  ======  ======  ======  ======  ======  ======
+accepted at load        0.20    0.30    0.40    0.45    0.50    0.55
+=====================  ======  ======  ======  ======  ======  ======
+3D seed 21             0.194   0.298   0.270   0.237   0.239   0.227
+3D seed 22             0.201   0.300   0.254   0.199   0.213   0.238
+three faulty nodes     0.199   0.149   0.098   0.085
+=====================  ======  ======  ======  ======  ======  ======
+
+At an offered load of 0.40 the stall accounting of ``uniform_3d_seed21`` gave a head excess of 43.8 cycles on average, 3,822 credit-stall cycles per router and a mean pool in use of 7.7 slots per input buffer, against 4.5, 307 and 1.7 with the share limit (the first stall table below). The caps let one blocked VC keep 15 pool slots and two of them 24, where the share limit leaves a blocked VC less as the pool fills, so we expect the caps rather than admission itself to cause the collapse. That was not separated by a run. ``o1_response_drain`` failed at cycle 8,741 of seed 41, where a held node ejected fewer response flits in five windows than the guarantee of the caps gives.
+
 Stall accounting
 ================
 

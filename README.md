@@ -30,8 +30,8 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 ## Features
 
 - Four-stage pipeline: pin register, buffer write and head decode, VC and speculative switch allocation with the next-hop route computed for both candidates, buffer read and crossbar into the output register.
-- Lookahead routing over the planes xy and zy (3D) or xy, yz and zw (4D), split into increasing and decreasing networks with the paper's VC assignment, plus the deroute, two escapes and a destination check that reaches a destination behind one dead link.
-- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch.
+- Lookahead routing over the planes xy and zy (3D) or xy, yz and zw (4D), split into increasing and decreasing networks with the paper's VC assignment, plus the deroute, two escapes, a destination check that reaches a destination behind one dead link, and edge rules (top row detour, far face run and far top corner) under which no pair fails and no packet under way is lost with one dead link or faulty node on meshes with at least three rows along the last plane's hd dimension.
+- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch whatever the distance between their epochs.
 - Link-down handling: worms cut at the sender, poisoned tails at the receiver, unsent heads re-routed from their own slots, heads re-routed when every candidate port is down, and a fault record for each packet that occupied the failed link.
 - Node removal, fault map override, and an epoch-change indication that holds ordered injection while routers change epoch.
 - 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, credit-init per VC and for the pool, and a sender-side limit on each VC's share of the pool.
@@ -49,6 +49,8 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 | `make formal` | SymbiYosys proofs of the allocators, the output port's credits and the reconfiguration controller's drain |
 | `make coverage` | line and branch coverage of every file in `rtl/` against 90% and the test plan's cover points, from the data of the last `make test COVERAGE=1`, outside CI |
 | `make synth` | OpenROAD flow synthesis of the 3D build on ASAP7 and a timing report at 1.875 ns |
+| `make pnr` | OpenROAD flow layout on ASAP7 at 1.875 ns, one unit at a time (`UNITS=` to choose), outside CI |
+| `make pnr-report` | cells, area, setup and hold slack at the WC and BC corners, router DRC count and unrouted nets per unit, failing on a missing report |
 | `make model` | rumur models of the label and epoch protocol, outside CI (installs the Debian package `rumur` when missing) |
 | `make mutants` | runs the mutant table against its tests |
 
@@ -70,13 +72,15 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.442 and 0.444 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +38 ps at the slow corner (switch allocator to its output arbiter), hold +1 ps at the fast corner, 376,585 cells | `make synth` |
 
-The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up (43,970 states, no error) and the pipeline model of one corner router (221,305 states, no error), both run by `make model`. What each leaves out is in the specification under "Protocol model".
+The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart (51,803 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+ and ld+ ports), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). All four proofs pass on this version. The proofs, their sizes and run times are in `doc/verification.rst`.
 
 `make mutants` runs the 31 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 29 were run on this version and every one was killed. The results are in `doc/verification.rst`.
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. `make synth` was run on this version's RTL. Layout (`make pnr`) is not set up.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. They were measured on the version before the far face rules and the epoch join, and `make synth` has not been run on this version.
+
+The 3D router synthesizes to about 376,600 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time, so the budgets of the two units on a path add up to the 1.875 ns period, and the reset is timed from the clock tree step on. No unit has completed its layout yet (see Known issues).
 
 ## Known issues
 
