@@ -173,11 +173,13 @@ accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    
 3D seed 22 before      0.202   0.299   0.407   0.353   0.332   0.308   0.289   0.360
 3D seed 21 earlier     0.196   0.299   0.398   0.434   0.462   0.438   0.434   0.441
 3D seed 22 earlier     0.202   0.298   0.401   0.441   0.448   0.419   0.424   0.405
-3D seed 21             0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
-3D seed 22             0.199   0.297   0.372   0.339   0.371   0.360   0.340   0.350
+3D seed 21 last        0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
+3D seed 22 last        0.199   0.297   0.372   0.339   0.371   0.360   0.340   0.350
+3D seed 21             0.196   0.303   0.332   0.303   0.318   0.308   0.282   0.287
+3D seed 22             0.201   0.295   0.339   0.292   0.302   0.272   0.293   0.321
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 
-The rows marked before were measured before the sender's limit on each VC's pool share and the choice between equal candidates by output VC state, and the rows marked earlier with both but before the single-fault route rules. The last two rows are the present design (``make test``, ``uniform_3d_seed21`` and ``uniform_3d_seed22``). The limit removes most of the collapse past saturation and lifts the peak from about 0.40 to about 0.45. The single-fault route rules take some of the fault-free mesh's routing freedom away and lower the peak to about 0.37. A run of ``uniform_3d_seed21`` on a copy of the design and the model without the face rule peaked at 0.396, so the face rule accounts for about 0.03 of that drop, and the rest has not been traced. The 3D target of 0.60 is missed. The 4D tests have no target and are listed in the README.
+The rows marked before were measured before the sender's limit on each VC's pool share and the choice between equal candidates by output VC state, and the rows marked earlier with both but before the single-fault route rules. The rows marked last are the version before the far face rules, and the last two rows the present design (``make test``, ``uniform_3d_seed21`` and ``uniform_3d_seed22``, in one ``.ci/run``). The far face rules lower the peak from 0.367 and 0.372 to 0.332 and 0.339, which is their fault-free cost. The limit removes most of the collapse past saturation and lifts the peak from about 0.40 to about 0.45. The single-fault route rules take some of the fault-free mesh's routing freedom away and lower the peak to about 0.37. A run of ``uniform_3d_seed21`` on a copy of the design and the model without the face rule peaked at 0.396, so the face rule accounts for about 0.03 of that drop, and the rest has not been traced. The 3D target of 0.60 is missed. The 4D tests have no target and are listed in the README.
 
 The 3D figures are fractions of the bisection bound of 1 flit per node per cycle.
 
@@ -241,16 +243,18 @@ The buffer size, the reservation and the 27-cycle loop are fixed by the requirem
 Three faulty nodes
 ------------------
 
-``three_faulty_nodes_3d`` runs the sweep of the uniform tests on the 4x4x4 mesh with (1,1,1), (2,2,2) and (0,3,2) faulty and counts accepted flits per live node. Both rows below are this version, measured by ``make test`` (``three_faulty_nodes_3d``, and ``uniform_3d_seed21`` for the fault-free row).
+``three_faulty_nodes_3d`` runs the sweep of the uniform tests on the 4x4x4 mesh with (1,1,1), (2,2,2) and (0,3,2) faulty and counts accepted flits per live node. The rows marked last are the version before the far face rules, and the other two this version, measured by ``make test`` in one ``.ci/run`` (``three_faulty_nodes_3d``, and ``uniform_3d_seed21`` for the fault-free row).
 
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 accepted at load        0.20    0.30    0.40    0.45    0.50    0.55    0.60    0.70
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
-three faulty nodes     0.198   0.276   0.201   0.214   0.255   0.214   0.250   0.246
-no faults, seed 21     0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
+three faulty, last     0.198   0.276   0.201   0.214   0.255   0.214   0.250   0.246
+no faults, last        0.194   0.294   0.366   0.367   0.349   0.351   0.340   0.351
+three faulty nodes     0.201   0.296   0.189   0.193   0.219   0.242   0.230   0.210
+no faults, seed 21     0.196   0.303   0.332   0.303   0.318   0.308   0.282   0.287
 =====================  ======  ======  ======  ======  ======  ======  ======  ======
 
-The peak with three faulty nodes is 0.276 at an offered load of 0.30, so the target of 0.45 is missed. ``uniform_3d_seed22`` peaks at 0.372. Versions before the single-fault route rules gave 0.300, 0.462 and 0.448 in the same three tests. The fault-free drop is discussed under Throughput above.
+The peak with three faulty nodes is 0.296 at an offered load of 0.30 (0.276 before the far face rules), so the target of 0.45 is missed. ``uniform_3d_seed22`` peaks at 0.339. The analysis below was made on the version before the far face rules. Versions before the single-fault route rules gave 0.300, 0.462 and 0.448 in the same three tests. The fault-free drop is discussed under Throughput above.
 
 To find the limit we ran ``three_faulty_nodes_3d`` once more with temporary counters at the router ports: flits and held cycles per output VC, cycles in which each head asked for an output VC, hops away from the destination and sunk packets. The counters are not part of the RTL, and the run gave the same accepted rates up to 0.60, where it was stopped. At an offered load of 0.30 they show the following.
 

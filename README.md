@@ -64,8 +64,8 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 |---|---|---|---|
 | head latency port to port, idle mesh | 4 cycles | 4 cycles from every input of an interior router, local included, 3D and 4D | `make test` (`mesh_latency_3d`, `mesh_latency_4d`) |
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
-| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.367 (seed 21) and 0.372 (seed 22) of the bound, at offered loads of 0.45 and 0.40 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
-| the same with three faulty nodes | at least 0.45 | peak 0.276 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
+| accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.332 (seed 21) and 0.339 (seed 22) of the bound, both at an offered load of 0.40 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
+| the same with three faulty nodes | at least 0.45 | peak 0.296 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
 | every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 531, 449 and 656 cycles for interior, edge and corner links in 3D, 451, 486 and 603 in 4D, 206 to 523 cycles in the other fault tests, 241 to 407 cycles after one router's reset | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests, `router_reset_alone_*`) |
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 3 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
