@@ -66,10 +66,10 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | 17-flit packet after its head | 1 flit per cycle | 1 flit per cycle | `make test` (`mesh_streaming`) |
 | accepted throughput, 4x4x4, uniform random, 9-flit packets, both classes, no faults | at least 0.60 of the bisection bound | peak 0.332 (seed 21) and 0.339 (seed 22) of the bound, both at an offered load of 0.40 | `make test` (`uniform_3d_seed21`, `uniform_3d_seed22`) |
 | the same with three faulty nodes | at least 0.45 | peak 0.296 per live node, at an offered load of 0.30 | `make test` (`three_faulty_nodes_3d`) |
-| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 531, 449 and 656 cycles for interior, edge and corner links in 3D, 451, 486 and 603 in 4D, 206 to 523 cycles in the other fault tests, 241 to 407 cycles after one router's reset | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests, `router_reset_alone_*`) |
-| packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 3 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
+| every router runs the new epoch after a link goes down, 50% load | within 3,000 cycles | 567, 627 and 799 cycles for interior, edge and corner links in 3D, 535, 780 and 509 in 4D, 206 to 528 cycles in the other fault tests, 239 to 378 cycles after one router's reset | `make test` (`link_down_3d_*`, `link_down_4d_*`, fault tests, `router_reset_alone_*`) |
+| packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
-| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.442 and 0.444 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
+| 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.410 and 0.423 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +38 ps at the slow corner (switch allocator to its output arbiter), hold +1 ps at the fast corner, 376,585 cells | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart (51,803 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
@@ -84,15 +84,17 @@ The 3D router synthesizes to about 376,600 cells, far more than the roughly 40,0
 
 ## Known issues
 
-- The 3D throughput target is missed: the peak accepted throughput is 0.367 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). Before the single-fault route rules it was 0.462, and the 4D peak was 0.577 against 0.442 now. The rules remove routing freedom on the fault-free mesh (the face rule and the top row detour of the specification). A run of `uniform_3d_seed21` on a copy of the design and the model without the face rule peaked at 0.396, so the face rule costs about 0.03 and the rest of the drop has not been traced. Before those rules the cut channels carried about 0.45 flits per cycle. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate (analysis under "Limiting resource" in `doc/verification.rst`).
-- With three faulty nodes the peak is 0.276 per live node against 0.45 (`three_faulty_nodes_3d`). Load gathers on the links of the six live central routers, which carry the last plane's traffic around the two central faults, and 82% of heads have one candidate there, so the two changes of candidate choice that were tried did not close the gap ("Three faulty nodes" in `doc/verification.rst`).
-- A packet already under way when a single link fails is lost in the face case of the specification, where it sits in the last plane on the far ld face, reached by an ld+ hop, with its destination across the failed hd link. The model's enumeration loses 16 packet states in 3D and 27 in 4D (`route_enum_3d_transition`, `route_enum_4d_transition`). Such a packet is sunk and reported, which the requirement does not allow.
+- The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). A trial of packet admission with occupancy caps on the pool lowered the peak to about 0.30 and failed `o1_response_drain`, so it is not in this version ("Packet admission trial" in `doc/verification.rst`).
+- With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
+- On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
+- The review of the epoch join found open faults: three or more parts that join in a cycle can wait on each other for good (K1), a head from across the seam can be honored after the receiver runs a newer epoch (K2), and a local trigger while the target is seven epochs ahead restarts that epoch without a new number, which leaves routers that already ran it on stale labels (K3, older than the join rule, which makes it more frequent). Joins are tested in the label bench only, and no mesh test joins two parts.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
-- Node removal completes after a quiet window and cannot see a neighbor's allocated head that has not yet left it.
-- A neighbor whose target epoch is eight or more ahead of this router's active epoch is ignored, which can stall labeling, and two parts of a mesh exactly eight epochs apart do not merge.
-- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
-- No test brings a neighbor's unstable word to the route computation, so the lookahead-word rule of design review E10 is argued, not shown. Its draining clause can still take a word of a neighbor that restarted the same epoch from scratch (review row H6, open).
-- No test makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). Both rules are checked by assertions in every test.
-- Node removal can report completion while an output port still holds unconfirmed records that the controller has not yet taken (noted in the review of the held port, not worked in detail).
+- Node removal completes after a quiet window, cannot see a neighbor's allocated head that has not yet left it, and can report completion while an output port still holds unconfirmed records that the controller has not yet taken.
+- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle. The label engine has no mutant row yet.
+- No test brings a neighbor's unstable word to the route computation (design review E10), makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). These rules are checked by assertions in every test. The draining clause of E10 (review row H6) is closed and tested in the label bench, where `label_4d_drain_restart` is still a known issue.
 - The monitor of the mesh testbench follows epochs by heuristics. A link that rises at its two ends a few cycles apart around the start of an epoch is counted in that epoch.
-- The local input has no testbench of its own. Coverage is not part of CI and has been measured only for the unit and label tests (96.6% of lines and 92.5% of branches of the files they reach). `out4d_blocked_seed14` fails in the coverage build only, which is not explained, and the test plan names no cover points yet.
+- The local input has no testbench of its own.
+- Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has not yet been run under coverage, so no figure is stated. The `blocked` scenario of the output port bench fails on some seeds in both builds (seeds 9 and 20 in the ordinary build), not yet traced, and its listed seed 14 fails only under coverage.
+- The output port proof is bounded at 20 cycles on a reduced buffer. No proof of drain progress within a bound exists yet.
+- `make pnr` has not completed for any unit. A partial run of the register block missed setup by 30 ps at the WC corner after global route (`override_q` to `cmd_o`), because the SDC's register arrival budget leaves no room for the clock tree's insertion delay. The unit port budgets are estimates from the driving logic.
+- `make synth` and the gate-level checks have not been run on this version.
