@@ -91,7 +91,7 @@ The 3D router synthesizes to about 376,600 cells, far more than the roughly 40,0
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Node removal completes after a quiet window, cannot see a neighbor's allocated head that has not yet left it, and can report completion while an output port still holds unconfirmed records that the controller has not yet taken.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle. The label engine has no mutant row yet.
-- No test brings a neighbor's unstable word to the route computation (design review E10), makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). These rules are checked by assertions in every test. The draining clause of E10 (review row H6) is closed and tested in the label bench, where `label_4d_drain_restart` is still a known issue.
+- No test brings a neighbor's unstable word to the route computation (design review E10), makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). These rules are checked by assertions in every test. The draining clause of E10 (review row H6) is closed and tested in the label bench (`label_3d_drain_restart`, `label_4d_drain_restart`).
 - The monitor of the mesh testbench follows epochs by heuristics. A link that rises at its two ends a few cycles apart around the start of an epoch is counted in that epoch.
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has not yet been run under coverage, so no figure is stated. The `blocked` scenario of the output port bench fails on some seeds in both builds (seeds 9 and 20 in the ordinary build), not yet traced, and its listed seed 14 fails only under coverage.
