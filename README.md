@@ -56,6 +56,8 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 
 Test command: `make lint elab test formal mutants`
 
+`.ci/run` runs the formal proofs and the mutant rows beside the tests. On a clean clone of this version it took 2,198 s on 8 cores (188 passed, 0 failed). It has not been timed on two cores.
+
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
 ## Measured results
