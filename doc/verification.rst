@@ -51,7 +51,7 @@ test                              purpose
 ``ip*_reroute_suspect_seed*``     heads with ``suspect`` set are re-routed under a newer epoch, either after waiting with every candidate port down while the router labels or at decode with an older epoch, and must carry the model's route with ``suspect`` cleared
 ``out*``                          output ports: random traffic, reset in mid-traffic, single-VC and multi-VC rates, blocked VCs, cuts and unconfirmed records at link drops, a short link
 ``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
-``alloc*_turnback_seed*``         heads on the last plane's hd+ and ld+ inputs and on the local input leave by their own port, against other heads for the same ports (no other input asks for its own port, because the allocators do not accept such a request)
+``alloc*_turnback_seed*``         heads on the last plane's hd+ and ld+ inputs and on the local input leave by their own port (the ld- turn back at the far face is not generated), against other heads for the same ports (no other input asks for its own port, because the allocators do not accept such a request)
 ``regs_3d_map``, ``regs_4d_map``  every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
 ``regs_*_events_seed*``           each meeting case of the register map, interrupt enables, ``ERRORS`` per port, node removal
 ``regs_*_random_seed*``           random transfers with controller events forced into the same and neighboring cycles
@@ -369,7 +369,7 @@ harness                property                                                 
 
 Each harness was checked once against a planted fault in a copy (an allocator that grants a VC that is not free, a pool share scale of 3, a run that waits for an extra condition), and each failed as it should.
 
-The allocator harness offers a request from an input port to any output port but its own, except on the last plane's hd+ and ld+ ports, where the route rules let a head turn back and leave by the port it arrived on. These are ports 3 and 5 in 3D and ports 5 and 7 in 4D. A local input offers only VC0 of each class.
+The allocator harness offers a request from an input port to any output port but its own, except on the last plane's hd+, ld+ and ld- ports, where the route rules let a head turn back and leave by the port it arrived on. These are ports 3, 5 and 6 in 3D and ports 5, 7 and 8 in 4D. A local input offers only VC0 of each class.
 
 The results below are from one run of ``make formal`` (its script ``dv/formal/run_formal.sh``) on the present RTL. Run times were taken on a shared, heavily loaded machine.
 

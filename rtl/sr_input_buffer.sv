@@ -957,12 +957,15 @@ module sr_input_buffer
   localparam int unsigned LastHd = plane_hd_dim(Cfg.NumDims, 2'(LastPlane));
   localparam sr_port_t LastHdPlus = dim_port(LastHd, 1'b0);
   localparam sr_port_t LastLdPlus = dim_port(LastLd, 1'b0);
+  localparam sr_port_t LastLdMinus = dim_port(LastLd, 1'b1);
 
   logic reverse_ok;  // the decoded route may name the arrival port
 
   assign reverse_ok = (decode_route.plane == 2'(LastPlane)) &&
       (((decode_route.net == NetInc) && (PortIndex == LastHdPlus)) ||
-       ((node_i[LastLd] == '0) && (PortIndex == LastLdPlus)));
+       ((node_i[LastLd] == '0) && (PortIndex == LastLdPlus)) ||
+       ((decode_route.net == NetInc) && (node_i[LastLd] == extent_i[LastLd]) &&
+        (PortIndex == LastLdMinus)));
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
     HeldInRange :

@@ -32,11 +32,13 @@ module sr_sw_alloc
   localparam int unsigned LastHd = plane_hd_dim(Cfg.NumDims, 2'(LastPlane));
   localparam int unsigned LastLdPlus = int'(dim_port(LastLd, 1'b0));
   localparam int unsigned LastHdPlus = int'(dim_port(LastHd, 1'b0));
+  localparam int unsigned LastLdMinus = int'(dim_port(LastLd, 1'b1));
 
   function automatic logic can_request(int unsigned in_port, int unsigned in_vc,
                                        int unsigned out_port);
     if (in_port == 0) return (in_vc % VcsPerClass) == 0;
-    return (in_port != out_port) || (out_port == LastHdPlus) || (out_port == LastLdPlus);
+    return (in_port != out_port) || (out_port == LastHdPlus) || (out_port == LastLdPlus) ||
+        (out_port == LastLdMinus);
   endfunction
 
   // ELIGIBLE REQUESTS

@@ -52,9 +52,9 @@ module fv_alloc
   function automatic logic legal_port(int unsigned in_port, int unsigned in_vc, sr_port_t port);
     if (int'(port) >= NumPorts) return 1'b0;
     if (in_port == 0) return (in_vc % VcsPerClass) == 0;
-    // The last plane's hd+ and ld+ hops may leave by the arrival port
+    // The last plane's hd+, ld+ and ld- hops may leave by the arrival port
     return int'(port) != in_port || int'(port) == ((NumDims == 4) ? 5 : 3) ||
-        int'(port) == ((NumDims == 4) ? 7 : 5);
+        int'(port) == ((NumDims == 4) ? 7 : 5) || int'(port) == ((NumDims == 4) ? 8 : 6);
   endfunction
 
   logic requests_legal;

@@ -76,7 +76,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart (51,803 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
-`make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+ and ld+ ports), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). All four proofs pass on this version. The proofs, their sizes and run times are in `doc/verification.rst`.
+`make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). All four proofs pass on this version. The proofs, their sizes and run times are in `doc/verification.rst`.
 
 `make mutants` runs the 31 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 29 were run on this version and every one was killed. The results are in `doc/verification.rst`.
 
@@ -88,6 +88,7 @@ The 3D router synthesizes to about 376,600 cells, far more than the roughly 40,0
 
 - The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). A trial of packet admission with occupancy caps on the pool lowered the peak to about 0.30 and failed `o1_response_drain`, so it is not in this version ("Packet admission trial" in `doc/verification.rst`).
 - With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
+- The turn back at the far face (row `top - 2` of the last plane's inc network) is shown complete by the model's enumeration and accepted by both allocators, but no mesh test makes it happen.
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
 - The review of the epoch join found open faults: three or more parts that join in a cycle can wait on each other for good (K1), a head from across the seam can be honored after the receiver runs a newer epoch (K2), and a local trigger while the target is seven epochs ahead restarts that epoch without a new number, which leaves routers that already ran it on stale labels (K3, older than the join rule, which makes it more frequent). Joins are tested in the label bench only, and no mesh test joins two parts.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
