@@ -383,7 +383,7 @@ The reviewer also found sound: the superset's dependency graph is acyclic at eve
 Review of the epoch join
 ========================
 
-The join rule of Joining parts (J1 and J2) and the close of H6 were given, after their RTL was written, to one reviewer who had no part in them. The reviewer read the requirements, the architecture notes and the changed specification, ran the message model as it stands, and ran copies of it with the reviewer's own encoding of the rules for a ring of parts, the seven-ahead restart and a second fault during a join. The RTL was not read. The findings below are open.
+The join rule of Joining parts (J1 and J2) and the close of H6 were given, after their RTL was written, to one reviewer who had no part in them. The reviewer read the requirements, the architecture notes and the changed specification, ran the message model as it stands, and ran copies of it with the reviewer's own encoding of the rules for a ring of parts, the seven-ahead restart and a second fault during a join. The RTL was not read. K2 to K5 were then fixed as shown below, and K1 is open.
 
 .. list-table::
    :header-rows: 1
@@ -397,27 +397,27 @@ The join rule of Joining parts (J1 and J2) and the close of H6 were given, after
    * - K1
      - On a 2x2x3 mesh with every x and y link down, four columns run epochs 14, 2, 6 and 10, and the z = 0 seam links of the ring rise in one cycle. Each seam router starts the neighbor epoch four newer, giving targets 3, 7, 15 and 11. Each router then sees one neighbor as far and leaves it out, and waits in its rounds for the other, around the ring. No router runs again. The order that decides a join is total but not transitive, so three or more parts that meet in a cycle can wait on each other for good.
      - serious
-     - Open. A join order without cycles across parts (a key in the word that does not wrap), or a stated limit of two parts per join with a ring run in the model.
-     - The reviewer's copy of the message model. No test in the suite.
+     - Open. A cycle of parts needs an order of parts that does not wrap, and the sideband word has three reserved bits, too few for such a key. Letting a router with a far port stop waiting for older ports would end the wait, but worked by hand on the symmetric ring each part then starts the epoch of the next and the ring turns without settling. That was not run. Joining parts states the limit as a known hang.
+     - ``label_3d_join_ring`` (xfail): four quarters of the 4x4x4 mesh, four epochs apart around the ring, joined in one cycle. The message model has no ring run.
    * - K2
      - Parts at epochs 8 and 0 join. The winning seam router keeps routing into the losing router with that router's stable epoch-1 word and tags the heads 8. The losing router starts epoch 3 for a fault of its own. At its input 8 is newer than its target, so the heads do not count as old, and it runs 3 with them queued, honoring routes made from older labels.
      - serious
-     - Open. A head from a port whose neighbor's epoch is neither ``active`` nor ``target`` counts as old and is re-routed, or a route carries the epoch of the lookahead word it was made from.
-     - The reviewer's case worked by hand. No test in the suite.
+     - A received word older than the route epoch is never taken as a lookahead word (Sideband), so a head never carries an epoch newer than the labels its route was made from. The winning seam port stays out of use until the losing part has caught up (Joining parts).
+     - Bench check "lookahead older than route" in every label test, which the join tests reach. Assertion ``LookaheadNotOlder``. The message model does not model lookahead words.
    * - K3
      - After a join at distance nine the losing part runs its target and starts the winning epoch, which is seven ahead. A link fails at two routers that are seven ahead, and both restart that epoch without a new number. Routers that already ran it keep labels that the fault has made wrong.
      - serious
-     - Open. A trigger while ``target`` is seven ahead is deferred until the run and then starts ``target + 1``, or an idle router starts an epoch when a word of its active epoch changes labels or removal. The restart without a new number is older than the join rule, which makes it common.
-     - The reviewer's copy of the message model. No test in the suite.
+     - A trigger while ``target`` is seven ahead is held until the run and then starts ``target + 1``. The held change still reaches the labels of the target, so an idle router also starts an epoch when a word of its active epoch differs from the one it ran with (Epoch phases, the rule of K5).
+     - Message model join run with the link from (0,0,0) to (1,0,0) failing at seven ahead: no error. Copies with the restart under the same number, or with the held trigger but no relabel, fail with "neighbor labels changed in an epoch already run". ``label_3d_restart_seven_ahead``, ``label_3d_drain_restart`` (now checks the held trigger), assertions ``TriggerHeldAtSeven``, ``DeferredStartsAfterRun`` and ``NoRestartUnderSameNumber``.
    * - K4
      - A router whose every live neighbor is far has no rule for the end of a round, and the model checks rounds only when a word arrives, so the router never ends one.
      - minor
-     - Open. Such a router ends a round every cycle, in the specification and the model.
-     - The reviewer's copy of the message model.
+     - Such a router ends a round every cycle, in the specification (Sideband, Joining parts) and the model. The RTL already left far ports out of the round.
+     - Message model join run above, where (0,0,0) keeps only the far seam link: no error. A copy without the rule fails with "labels after the join differ from the PN fixpoint". ``label_3d_all_far`` fails: router (1,0,0) never runs the stepping epoch its check expects, not yet explained, and it is a known issue.
    * - K5
      - A trigger moves the winning part's epoch past the wrap during a join, so the losing part's epoch wins after it has run it with the seam neighbor counted as safe. The stepping labels are then not always replaced by a later labeling.
      - minor
-     - Open. Relabel when a port that was far or left out at the run later sends a word of the active epoch.
-     - The reviewer's copy of the message model. No wrong final label was shown.
+     - An idle router starts ``active + 1`` when a neighbor word of the active epoch differs from the kept word it ran with, a port without one counting as safe (Epoch phases).
+     - Assertions ``RelabelOnlyFromIdle`` and ``RelabelOffersStep``. The relabel is run in the message model's join run with a fault. A trigger in the winning part during a join is run neither in the model nor on the bench.
 
 The reviewer also found sound: exactly one of two different epochs wins at every distance, across the wrap included; no two seam routers wait on each other or both start each other's epoch in a join of two parts; every start is newer than the target it replaces, so epochs never go backward at a router with a live link; a losing router runs at most two extra epochs in a clean join of two parts; local triggers in one cycle merge; and the H6 fix can neither stall routing nor let a restarted word become a lookahead word. Not checked: the 3,000-cycle bound in numbers, a router reset during a join, the epoch-change indication and ``settled`` across joins, ordered flows, the 4D build and the pipeline model.

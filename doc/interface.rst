@@ -355,14 +355,16 @@ A word describes the sender in the epoch it advertises. While a router labels a 
 A neighbor that starts an epoch labels it from scratch, so its first words of that epoch can show a node as usable that is unsafe once labeling settles. The route computation therefore reads a neighbor's word only when its labels are final. A word shows stable labels when its stability count equals the diameter. The word given to the route computation for a port, its lookahead word, is the first of these:
 
 - the kept word of the route epoch, when it shows stable labels, or when the router is draining and the word shows a count of at least the diameter minus one,
-- the last word received on the port since the link came up that showed stable labels or was the port's lookahead word by the rule above,
+- the last word received on the port since the link came up that showed stable labels and had the route epoch or a newer one when it arrived, or that was the port's lookahead word by the rule above,
 - zero, when the port has neither.
 
-In draining the router's own count has reached the diameter, so its neighbors' labels of the target epoch are final even where their counts are one lower. A neighbor that restarts the target epoch from scratch (a local trigger while its ``target`` is seven epochs ahead) shows a lower count, so its words are not taken again until its count has come back. A lookahead word of an epoch other than the route epoch is used only while no kept word of the route epoch qualifies, for example after a link comes up, when the neighbor advertises only a newer epoch. Routing with its masks is safe because the routes of every epoch are drawn from one superset.
+In draining the router's own count has reached the diameter, so its neighbors' labels of the target epoch are final even where their counts are one lower. A neighbor whose labels change clears its count, so its words are not taken again until its count has come back. A lookahead word of an epoch other than the route epoch is used only while no kept word of the route epoch qualifies, for example after a link comes up, when the neighbor advertises only a newer epoch. Routing with its masks is safe because the routes of every epoch are drawn from one superset.
+
+A received word of an epoch older than the route epoch is never taken as a lookahead word. A head routed with it would carry the router's newer route epoch, and the receiver would compare that epoch, not the older one its route was made from, with its own (see Heads and epochs). Across a join this keeps the seam port out of use until the other end advertises stable labels of the route epoch or a newer one.
 
 A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
-Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A port whose last word is far (see Joining parts) is left out of both. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
+Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A port whose last word is far (see Joining parts) is left out of both, so a router whose every live neighbor is far ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================
@@ -415,7 +417,8 @@ draining      route = target                    new labels are stable and new ro
 
 - A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and a change of the node-removal command, set or cleared. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``. The controller sees a ``link_up_i`` change one cycle after the pin and an ``OVERRIDE`` change in the cycle the new value reaches it.
 - A neighbor word whose epoch is newer than both ``target`` and ``active`` starts that epoch. A word eight or more epochs after ``active`` is never started, and the router handles it as in Joining parts. When the words of several ports are newer in one cycle, the newest epoch is started. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
-- A local trigger while ``target`` is already seven epochs ahead of ``active`` restarts labeling of ``target`` without a new number, so the serial comparison always holds between the two.
+- A local trigger while ``target`` is seven epochs ahead of ``active`` starts nothing. It is held until the router runs ``target``, and the router then starts ``target + 1`` in the next cycle. An epoch number is therefore labeled at most once at each router, and the serial comparison always holds between ``active`` and ``target``. The held change still reaches the labels of ``target``, because they follow the link state and ``OVERRIDE`` in every cycle, and neighbors that have already run ``target`` relabel by the next rule. A change of the removal command reaches ``target + 1`` only.
+- An idle router starts ``active + 1`` when a neighbor word of the active epoch differs from the kept word the epoch was run with, in its labels, its removal flag or the last plane's hd bits of ``usable``. A port without a kept word counts as safe, not removed and with both hd bits set. The start is offered like a newer neighbor epoch. It repairs labels run with a port left out of the rounds (a far neighbor, see Joining parts) and labels that a held trigger changed after the run. In a mesh that is not joining and has no held trigger, the only such difference is a neighbor's hd bits masked at a link fall, and that neighbor starts the same epoch for its own trigger.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
 - Labels are stable when the stability count reaches the mesh diameter. The router then enters draining. A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
@@ -429,18 +432,20 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - Epoch ``a`` beats epoch ``b`` when ``a`` is newer than ``b``, or when ``(a - b) mod 16`` is 8 and bit 3 of ``a`` is set.
 - A neighbor word is far when its epoch beats ``target`` and ``(epoch - active) mod 16`` is 8 to 15. It cannot be started, because ``target`` would then lie more than seven epochs after ``active``.
 - In idle a far word starts ``active + 1``, as a newer neighbor epoch would. A newer word on another port takes precedence.
-- Outside idle a port whose last word is far is left out of the rounds and of the lowest neighbor count. The neighbor counts as safe, as any neighbor with no kept word of the target epoch, and the router labels and runs its target epoch with the rest of its part.
+- Outside idle a port whose last word is far is left out of the rounds and of the lowest neighbor count. The neighbor counts as safe, as any neighbor with no kept word of the target epoch, and the router labels and runs its target epoch with the rest of its part. A router whose every live neighbor is far ends a round every cycle.
 - After that run the far epoch is at most eight epochs after ``active``. At eight it is still far and the router steps once more, and otherwise it is newer and the router starts it. A router of the losing part therefore runs at most two epochs of its own before it starts the winning one.
 - The winning end sees the losing words as older and waits for them in its rounds, as for any neighbor that catches up.
 
-Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling.
+Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling. When a trigger moves the winning part on while the losing part runs a stepping epoch, the losing epoch can become the winning one instead. The far neighbor then starts it and sends words of the losing router's active epoch, and the losing router relabels when they differ from the safe neighbor it ran with (see Epoch phases).
 
-Until the parts agree, each seam router routes into the other part with the stable word it holds from across the seam, as after any link rise (see Sideband). A head that crosses the seam carries its own part's epoch, which the receiving router compares by the serial rule (see Heads and epochs). When that epoch is not older than the receiver's ``active`` the head keeps its route, which was made from the receiver's own stable word, and otherwise it is re-routed. The routes of every epoch are drawn from one superset, so these heads add no dependency cycle. We accept that such a head can be routed on labels of a stepping epoch.
+Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning epoch is newer than its own route epoch, and the heads it sends then carry an epoch older than the winning router's ``target``, so they are drained and re-routed there. A head that crosses the seam therefore never carries an epoch newer than the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
+
+The join order is total but not transitive. Three or more parts that meet in a cycle within one join can each see the next as far and wait in their rounds for the one before, and then no router of the cycle runs again. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known hang.
 
 Heads and epochs
 ----------------
 
-Every route a router computes carries ``route`` of its epoch state in the header's ``epoch`` field.
+Every route a router computes carries ``route`` of its epoch state in the header's ``epoch`` field. The lookahead word the route was made from is of that epoch or a newer one (see Sideband), so a head's epoch is never newer than the receiver's labels that routed it.
 
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
@@ -546,14 +551,14 @@ Two rumur models are run by ``make model``, outside CI. Each run must finish wit
 ===========================  =========================================================================  ========  ======
 model                        size and scope                                                              states    result
 ===========================  =========================================================================  ========  ======
-``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        51,803    no error
+``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        57,895    no error
                              or two parts 8 or 9 epochs apart joined by one link
 ``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   no error
 ===========================  =========================================================================  ========  ======
 
 The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1) and removals of those nodes. The far end sees a change 0, 1, 4 or 12 cycles late.
 
-The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the join, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. Joins over several links, joins while a part is still labeling and faults during a join are left out.
+The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out. Heads carry the sender's route epoch, and the lookahead words that routes are made from are not modeled.
 
 The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 

@@ -57,6 +57,7 @@ type
     old_heads: Heads;                 -- drain count
     new_heads: Heads;
     parked: boolean;                  -- head whose only port is down
+    deferred: boolean;                -- trigger held until a target seven ahead runs
     far: array [Port] of Epoch;       -- far word heard on the port, else undefined
   end;
 
@@ -70,7 +71,7 @@ type
 
   LabelMap: array [Node] of Labels;
 
-  LinkSite: 0..3;
+  LinkSite: 0..4;       -- site 4 only during a join
   Skew: 0..3;
 
 -- STATE
@@ -89,6 +90,7 @@ var
   quiet: 0..SETTLE_JOIN;                          -- cycles since the last event
   moves_left: 0..MOVES;
   join: boolean;                                  -- the z = 0 layer is cut off and joins
+  join_fault: boolean;                            -- a link of the losing part may still fail
 
 -- MESH
 function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
@@ -151,7 +153,8 @@ begin
     case 0: return node_at(0, 0, 1);    -- y+ to (0,1,1)
     case 1: return node_at(0, 0, 1);    -- x+ to (1,0,1)
     case 2: return node_at(0, 0, 0);    -- z+ to (0,0,1)
-    else return node_at(0, 1, 1);       -- z+ to (0,1,2)
+    case 3: return node_at(0, 1, 1);    -- z+ to (0,1,2)
+    else return node_at(0, 0, 0);       -- x+ to (1,0,0)
   endswitch;
 end;
 
@@ -160,6 +163,7 @@ begin
   switch k
     case 0: return 2;
     case 1: return 0;
+    case 4: return 0;
     else return 4;
   endswitch;
 end;
@@ -383,6 +387,7 @@ procedure start_epoch(n: Node; e: Epoch);
 begin
   assert newer(e, router[n].epoch) "epoch went backward";
   router[n].epoch := e;
+  router[n].deferred := false;
   router[n].phase := Labeling;
   router[n].old_heads := router[n].old_heads + router[n].new_heads;
   router[n].new_heads := 0;
@@ -395,15 +400,33 @@ begin
   mark_pending(n);
 end;
 
+-- a trigger while target is seven ahead waits for the run, and the live link state
+-- still reaches the labels of the target
 procedure local_trigger(n: Node; p: Port; removal: boolean);
+var labels: Labels;
 begin
-  start_epoch(n, (router[n].epoch + 1) % EPOCHS);
+  if router[n].phase != Idle & distance(router[n].epoch, router[n].active) = HALF - 1 then
+    router[n].deferred := true;
+    labels := own_labels(n);
+    if labels != router[n].shadow then
+      router[n].shadow := labels;
+      router[n].count := 0;
+      router[n].phase := Labeling;
+      for q: Port do router[n].fresh[q] := false; endfor;
+      mark_pending(n);
+    endif;
+  else
+    start_epoch(n, (router[n].epoch + 1) % EPOCHS);
+  endif;
   assert log_count < LOG_SIZE "trigger log full";
   trigger_log[log_count].node := n;
   trigger_log[log_count].port := p;
   trigger_log[log_count].removal := removal;
   trigger_log[log_count].up := !removal & router[n].link_up[p];
   trigger_log[log_count].epoch := router[n].epoch;
+  if router[n].deferred then
+    trigger_log[log_count].epoch := (router[n].epoch + 1) % EPOCHS;
+  endif;
   log_count := log_count + 1;
 end;
 
@@ -455,10 +478,20 @@ begin
   changed := w.removed & !router[n].neighbor_removed[p];
   router[n].neighbor_removed[p] := router[n].neighbor_removed[p] | w.removed;
 
+  -- a word of the active epoch that differs from the one run with starts a relabel,
+  -- a port left out of the run counting as safe
   if router[n].phase = Idle then
-    assert !changed "removal seen after the epoch ran";
-    assert !isundefined(router[n].kept_active[p][0]) "word on a port that was down when the epoch ran";
-    assert router[n].kept_active[p] = w.unsafe "neighbor labels changed in an epoch already run";
+    if isundefined(router[n].kept_active[p][0]) then
+      assert join "word on a port that was down when the epoch ran";
+      for s: Sub do previous[s] := false; endfor;
+    else
+      previous := router[n].kept_active[p];
+    endif;
+    if changed | previous != w.unsafe then
+      assert join "neighbor labels changed in an epoch already run";
+      router[n].kept_active[p] := w.unsafe;
+      start_epoch(n, (router[n].epoch + 1) % EPOCHS);
+    endif;
     return;
   endif;
 
@@ -475,7 +508,9 @@ begin
   labels := own_labels(n);
   changed := changed | labels != router[n].shadow;
   if changed then
-    assert router[n].phase = Labeling "labels changed after stability was declared";
+    -- during a join a held trigger can change the labels of a draining epoch
+    assert join | router[n].phase = Labeling "labels changed after stability was declared";
+    router[n].phase := Labeling;
     router[n].shadow := labels;
     router[n].count := 0;
     for q: Port do router[n].fresh[q] := false; endfor;
@@ -502,6 +537,10 @@ begin
   undefine router[n].count;
   undefine router[n].fresh;
   undefine router[n].kept_new;
+  if router[n].deferred then
+    router[n].deferred := false;
+    start_epoch(n, (router[n].epoch + 1) % EPOCHS);
+  endif;
 end;
 
 procedure head_arrives(n: Node; tag: Epoch);
@@ -544,6 +583,28 @@ begin
   elsif any_far & router[n].phase = Idle then
     start_epoch(n, (router[n].active + 1) % EPOCHS);
   endif;
+end;
+
+-- routers joined by live links
+function same_part(a: Node; b: Node): boolean;
+var
+  reach: array [Node] of boolean;
+  grew: boolean;
+begin
+  for m: Node do reach[m] := m = a; endfor;
+  grew := true;
+  while grew do
+    grew := false;
+    for m: Node do
+      for p: Port do
+        if reach[m] & has_port(m, p) & alive[m][p] & !reach[neighbor(m, p)] then
+          reach[neighbor(m, p)] := true;
+          grew := true;
+        endif;
+      endfor;
+    endfor;
+  endwhile;
+  return reach[b];
 end;
 
 -- once a join run has settled every router runs the fixpoint of the joined mesh
@@ -637,7 +698,9 @@ begin
   endfor;
 
   for n: Node do
-    if router[n].phase = Labeling & forall p: Port do !router[n].link_up[p] endforall then
+    -- a router whose every live neighbor is far ends a round every cycle
+    if router[n].phase = Labeling &
+       forall p: Port do !router[n].link_up[p] | !isundefined(router[n].far[p]) endforall then
       round_check(n);
     endif;
     if router[n].phase = Drain & router[n].old_heads > 0 then
@@ -699,7 +762,7 @@ end;
 
 ruleset k: LinkSite; skew: Skew; park: boolean do
   rule "link goes down"
-    events_left = EVENTS & alive[site_node(k)][site_port(k)] & isundefined(late_node) &
+    k < 4 & events_left = EVENTS & alive[site_node(k)][site_port(k)] & isundefined(late_node) &
     router[site_node(k)].link_up[site_port(k)] &
     router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))] &
     (park -> router[site_node(k)].old_heads + router[site_node(k)].new_heads > 0)
@@ -714,7 +777,7 @@ ruleset k: LinkSite; skew: Skew; park: boolean do
   end;
 
   rule "link comes up"
-    events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] & isundefined(late_node) & !park &
+    k < 4 & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] & isundefined(late_node) & !park &
     !router[site_node(k)].link_up[site_port(k)] &
     !router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))]
   ==>
@@ -725,6 +788,25 @@ ruleset k: LinkSite; skew: Skew; park: boolean do
     alive[neighbor(site_node(k), site_port(k))][opposite(site_port(k))] := true;
     observe_link(site_node(k), site_port(k), false);
     far_end(k, skew);
+    tick();
+  end;
+endruleset;
+
+-- the x+ link of (0,0,0) fails after the join while one of its ends is seven ahead
+ruleset skew: 0..1 do
+  rule "link fails during the join"
+    join_fault & events_left = 0 & isundefined(late_node) & alive[site_node(4)][site_port(4)] &
+    router[site_node(4)].link_up[site_port(4)] &
+    (distance(router[site_node(4)].epoch, router[site_node(4)].active) = HALF - 1 |
+     distance(router[neighbor(site_node(4), site_port(4))].epoch,
+              router[neighbor(site_node(4), site_port(4))].active) = HALF - 1)
+  ==>
+  begin
+    join_fault := false;
+    quiet := 0;
+    kill_link(site_node(4), site_port(4));
+    observe_link(site_node(4), site_port(4), false);
+    far_end(4, skew);
     tick();
   end;
 endruleset;
@@ -779,10 +861,12 @@ endruleset;
 -- START
 -- mode 0 is the fault run. Modes 1 to 4 cut z = 0 off with its epoch 8 or 9
 -- after the rest (1, 2) or before it (3, 4), and the link back is the one event.
-procedure start_run(pattern: 0..1; mode: 0..4);
+-- Mode 5 is mode 2 with a link of the losing part failing during the join.
+procedure start_run(pattern: 0..1; mode: 0..5);
 var fix: LabelMap;
 begin
   join := mode != 0;
+  join_fault := mode = 5;
   latency_pattern := pattern;
   undefine wire;
   undefine late_node;
@@ -804,7 +888,7 @@ begin
     router[n].epoch := START_EPOCH;
     switch mode
       case 1: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
-      case 2: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
+      case 2, 5: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 3: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
     endswitch;
@@ -830,12 +914,13 @@ begin
     router[n].old_heads := 0;
     router[n].new_heads := 0;
     router[n].parked := false;
+    router[n].deferred := false;
   endfor;
   router[node_at(0, 0, 1)].new_heads := 1;
   router[node_at(0, 1, 1)].new_heads := 1;
 end;
 
-ruleset pattern: 0..1; mode: 0..4 do
+ruleset pattern: 0..1; mode: 0..5 do
 startstate
 begin
   start_run(pattern, mode);
@@ -858,5 +943,5 @@ invariant "every router runs the newest epoch within the settle bound"
   quiet = settle_bound() & (join -> events_left = 0) ->
   forall a: Node do
     router[a].phase = Idle & router[a].old_heads = 0 &
-    forall b: Node do router[b].active = router[a].active endforall
+    forall b: Node do router[b].active = router[a].active | (join & !same_part(a, b)) endforall
   endforall;

@@ -182,9 +182,11 @@ module sr_label_engine
   sr_epoch_t newer_epoch_q;
   logic offered_q;  // newer_valid_o in the last cycle
   logic alone_q;  // every link was down since the epoch was last adopted
+  logic relabel_q;  // a word of the active epoch differs from the one the epoch ran with
+  logic [NumNetPorts-1:0] active_differs;  // in idle, against the word the epoch ran with
 
   // Candidates lie within seven epochs after active, so the newest has the largest distance.
-  // A far word in idle offers active + 1, a step towards it, and loses to any newer word.
+  // A far word or a relabel in idle offers active + 1, and loses to any newer word.
   always_comb begin
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
       sr_epoch_t ahead;
@@ -195,7 +197,7 @@ module sr_label_engine
       rx_far[n] = known_q[n] && epoch_valid && !alone_q && ahead[EpochWidth-1] &&
           epoch_beats(rx_word_q[n].epoch, epoch_i.target);
       if (rx_newer[n]) newer_key[n] = {1'b1, ahead};
-      else if (rx_far[n] && !labeling) newer_key[n] = {1'b1, sr_epoch_t'(1)};
+      else if ((rx_far[n] || relabel_q) && !labeling) newer_key[n] = {1'b1, sr_epoch_t'(1)};
       else newer_key[n] = '0;
     end
   end
@@ -213,11 +215,13 @@ module sr_label_engine
       newer_epoch_q <= '0;
       offered_q     <= 1'b0;
       alone_q       <= 1'b0;
+      relabel_q     <= 1'b0;
     end else begin
       newer_valid_q <= newer_any && !start_i;
       newer_epoch_q <= newer_pick;
       offered_q     <= newer_valid_q;
       alone_q       <= (epoch_valid && (link_up_q == '0)) || (alone_q && !(start_i && offered_q));
+      relabel_q     <= !start_i && (relabel_q || (|active_differs));
     end
   end
 
@@ -279,6 +283,23 @@ module sr_label_engine
     assign word_differs[n] = target_hit[n] &&
         ((rx_word_q[n].label != kept_label) || (rx_word_q[n].removal != kept_removal) ||
          (rx_hd != kept_hd));
+
+    // A port left out of the run, far or not yet heard, ran as safe
+    logic    run_valid;
+    labels_t run_label;
+    logic    run_removal;
+    logic    [3:0] run_hd;
+
+    assign run_valid = bank_valid_q[active_bank][n];
+    assign run_label = run_valid ? bank_word_q[active_bank][n].label : '0;
+    assign run_removal = run_valid && bank_word_q[active_bank][n].removal;
+    assign run_hd = run_valid ?
+        {bank_word_q[active_bank][n].usable[2*LastPlane+1][UsableHdMinus:UsableHdPlus],
+         bank_word_q[active_bank][n].usable[2*LastPlane][UsableHdMinus:UsableHdPlus]} : '1;
+
+    assign active_differs[n] = active_hit[n] && (epoch_i.phase == EpochIdle) &&
+        ((rx_word_q[n].label != run_label) || (rx_word_q[n].removal != run_removal) ||
+         (rx_hd != run_hd));
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -591,11 +612,12 @@ module sr_label_engine
 
   // A neighbor that has just started an epoch shows optimistic labels, so routes are made
   // only from final labels: a stable count, or in draining a count of the diameter minus
-  // one. A neighbor that restarts the target epoch shows a lower count, so its fresh words
-  // are never taken. The last such word stays in use until the link falls, because an input
-  // VC cuts a worm whose port leaves use.
+  // one. A neighbor whose labels change shows a lower count, so its fresh words are not
+  // taken. The last such word stays in use until the link falls, because an input VC cuts
+  // a worm whose port leaves use.
   logic                          draining;
   logic        [NumNetPorts-1:0] route_final;  // kept word of the route epoch qualifies
+  logic        [NumNetPorts-1:0] rx_current;  // last word is of the route epoch or newer
   sr_sb_word_t [NumNetPorts-1:0] route_word;
   logic        [NumNetPorts-1:0] look_valid_q;
   sr_sb_word_t [NumNetPorts-1:0] look_word_q;
@@ -613,7 +635,12 @@ module sr_label_engine
     end
 
     assign route_final[n] = |final_hit;
-    assign route_word[n]  = final_hit[0] ? bank_word_q[0][n] : bank_word_q[1][n];
+    assign route_word[n] = final_hit[0] ? bank_word_q[0][n] : bank_word_q[1][n];
+
+    // A route made from an older word would carry a newer epoch than its labels
+    assign rx_current[n] = (rx_word_q[n].epoch == epoch_i.route) || epoch_newer(
+        rx_word_q[n].epoch, epoch_i.route
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -624,7 +651,7 @@ module sr_label_engine
       end else if (route_final[n]) begin
         look_valid_q[n] <= 1'b1;
         look_word_q[n]  <= route_word[n];
-      end else if (rx_new_q[n] && rx_stable[n]) begin
+      end else if (rx_new_q[n] && rx_stable[n] && rx_current[n]) begin
         look_valid_q[n] <= 1'b1;
         look_word_q[n]  <= rx_word_q[n];
       end
@@ -808,11 +835,29 @@ module sr_label_engine
     FarSteps :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rx_far[n] && !labeling |-> newer_any);
 
+    // A word from the link becomes a lookahead word only when it is not older than the route epoch
+    LookaheadNotOlder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        link_up_i[n] && look_valid_q[n] && (look_word_q[n] != $past(
+        look_word_q[n]
+    )) && $past(
+        link_up_i[n] && !route_final[n]
+    ) |-> !epoch_newer(
+        $past(epoch_i.route), look_word_q[n].epoch
+    ));
+
     // Lookahead words of the route epoch carry a count of at least the diameter minus one
     FinalNearStable :
     assert property (@(posedge clk_i) disable iff (!rst_ni) route_final[n] |->
         ({1'b0, route_word[n].stability} + 1'b1) >= {1'b0, diameter_q});
   end
+
+  // A relabel is asked for only in idle and offers a step until the next start
+  RelabelOnlyFromIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relabel_q && labeling |-> start_i);
+
+  RelabelOffersStep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) relabel_q && !labeling |-> newer_any);
 
   // A changed label, removal flag or last-plane hd bit in a kept word restarts the count
   WordChangeClearsCount :

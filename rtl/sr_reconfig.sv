@@ -120,9 +120,13 @@ module sr_reconfig
   logic            run_q;
   logic            run_d;
   logic            alone_q;  // every link was down since the epoch was last adopted
+  logic            deferred_q;  // a trigger waits for the run of a target seven ahead
+  logic            deferred_d;
   logic            adopt;
   logic            newer_hit;
   logic            capped;
+  logic            held;
+  logic            trigger;
   logic            drain_clear;
   sr_epoch_t       bumped;
   sr_epoch_t       new_epoch;
@@ -138,13 +142,24 @@ module sr_reconfig
   assign drain_clear = drain_i == '0;
   assign bumped = target_q + 1'b1;
 
+  // A trigger while target is seven ahead is held until that target runs and then starts
+  // target + 1. Restarting the target under its own number would leave routers that already
+  // ran it with labels the trigger has made wrong.
+  assign held = valid_q && capped && !adopt;
+  assign trigger = (local_trigger || deferred_q) && !held;
+
+  always_comb begin
+    deferred_d = deferred_q;
+    if (!valid_q || start_d) deferred_d = 1'b0;
+    else if (local_trigger && held) deferred_d = 1'b1;
+  end
+
   // Triggers in one cycle merge, and a newer neighbor epoch wins when it is past target + 1
   always_comb begin
     if (!valid_q) new_epoch = newer_hit ? newer_epoch_i : '0;
-    else if (adopt) new_epoch = newer_epoch_i + sr_epoch_t'(local_trigger);
-    else if (newer_hit && (!local_trigger || epoch_newer(newer_epoch_i, bumped)))
+    else if (adopt) new_epoch = newer_epoch_i + sr_epoch_t'(local_trigger || deferred_q);
+    else if (newer_hit && (!trigger || epoch_newer(newer_epoch_i, bumped)))
       new_epoch = newer_epoch_i;
-    else if (capped) new_epoch = target_q;
     else new_epoch = bumped;
   end
 
@@ -157,7 +172,7 @@ module sr_reconfig
     start_d  = 1'b0;
     run_d    = 1'b0;
 
-    if (!valid_q ? (newer_hit || join_timeout) : (newer_hit || local_trigger)) begin
+    if (!valid_q ? (newer_hit || join_timeout) : (newer_hit || trigger)) begin
       // Until the first run active follows target, so the joining router routes in the
       // epoch it is joining. An adopted epoch is joined the same way.
       start_d  = 1'b1;
@@ -199,6 +214,7 @@ module sr_reconfig
       valid_q     <= 1'b0;
       joined_q    <= 1'b0;
       alone_q     <= 1'b0;
+      deferred_q  <= 1'b0;
       start_q     <= 1'b0;
       run_q       <= 1'b0;
       wait_q      <= '0;
@@ -211,6 +227,7 @@ module sr_reconfig
       valid_q  <= valid_d;
       joined_q <= joined_d;
       alone_q  <= (valid_q && (link_up_q == '0)) || (alone_q && !adopt);
+      deferred_q <= deferred_d;
       start_q  <= start_d;
       run_q    <= run_d;
       if (!valid_q) begin
@@ -508,11 +525,28 @@ module sr_reconfig
   TargetWithinSeven :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (target_q - active_q) <= sr_epoch_t'(7));
 
-  RestartKeepsTarget :
+  // A trigger at seven ahead starts nothing until the run, and the run is followed by target + 1
+  TriggerHeldAtSeven :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q && capped && local_trigger && !adopt |=> target_q == $past(
+      held && local_trigger |=> deferred_q && !start_q && target_q == $past(
       target_q
-  ) && start_q);
+  ));
+
+  DeferredOnlyAtSeven :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deferred_q |-> capped || run_q);
+
+  DeferredStartsAfterRun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deferred_q && !capped && !adopt |=> start_q && !deferred_q && target_q != $past(
+      target_q
+  ));
+
+  NoRestartUnderSameNumber :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_q && $past(
+      valid_q && joined_q && !adopt
+  ) |-> target_q != $past(
+      target_q
+  ));
 
   DrainRunsNextCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -271,10 +271,9 @@ module tb_label_mesh
     longint      worst_settle;
 
     bit          merging;        // two parts of the mesh are joining, claims are not kept
-    int unsigned restart_node;   // router that restarts its target epoch
-    int unsigned restart_watch;  // its neighbor, draining while it restarts
-    longint      restart_at;
-    int unsigned restart_words;  // restarted words that reached the draining neighbor
+    sr_sb_word_t look_prev[NumNodes][NumNetPorts];  // lookahead word in the last cycle
+    int unsigned restart_node;   // router whose target is seven ahead
+    int unsigned restart_watch;  // its neighbor, draining meanwhile
 
     string       scenario;
     int unsigned seed;
@@ -577,9 +576,6 @@ module tb_label_mesh
               rx_fresh[n][p-1] = 1;
               rx_epochs[n][p-1][w.word.epoch] = 1'b1;
               rx_at[n][p-1] = cycle;
-              if (restart_at >= 0 && n == restart_watch && m == restart_node && epoch_state[n].phase == EpochDraining &&
-                  w.word.epoch == epoch_state[n].target && int'(w.word.stability) + 1 < int'(diameter_value))
-                restart_words++;
             end
           end
           sb_in[n][p-1] = in_word;
@@ -820,6 +816,18 @@ module tb_label_mesh
         check_soft(int'(kept_word[n][p-1].stability) + 1 >= int'(diameter_value), "lookahead not final",
                    $sformatf("%s: lookahead word on port %0d has stability %0d (%s)", node_text(n), p,
                              kept_word[n][p-1].stability, word_text(kept_word[n][p-1])));
+      end
+
+      // A new lookahead word is never older than the route epoch it is taken under
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        sr_sb_word_t look;
+        look = kept_word[n][p-1];
+        if (port_up[n][p] && look != look_prev[n][p-1])
+          check_soft(look.epoch == now.route || ref_epoch_newer(look.epoch, now.route) || look.epoch == was.route ||
+                     ref_epoch_newer(look.epoch, was.route), "lookahead older than route",
+                     $sformatf("%s: port %0d took a lookahead word of epoch %0d while routing epoch %0d", node_text(n), p,
+                               look.epoch, now.route));
+        look_prev[n][p-1] = look;
       end
 
       check_words(n);
@@ -1566,11 +1574,13 @@ module tb_label_mesh
     endtask
 
     // A corner router takes its target seven epochs past its active epoch with override
-    // writes for its missing x- port, which change no label, and restarts the target with
-    // one more write while its x+ neighbor drains
+    // writes for its missing x- port, which change no label, and writes once more while its
+    // x+ neighbor drains. That trigger starts nothing until the target runs, and the run is
+    // followed by the next epoch.
     task run_drain_restart();
       int unsigned guard;
       int unsigned value;
+      sr_epoch_t   held;
       restart_node = 0;
       restart_watch = far_node(0, 1);
       schedule(cycle + 1, EventDrain, restart_node, 0, 2500);
@@ -1590,60 +1600,50 @@ module tb_label_mesh
           break;
         if (guard > RunBound) fail("the restarting router and its neighbor never drained together with the target seven ahead");
       end
-      $display("%s: %s and %s drain epoch %0d, restart at cycle %0d", test_name, node_text(restart_node),
-               node_text(restart_watch), epoch_state[restart_node].target, cycle + 1);
-      begin
-        sr_epoch_t held;
-        held = epoch_state[restart_node].target;
-        value ^= 1 << 1;
-        schedule(cycle + 1, EventOverride, restart_node, 0, value);
-        restart_at = cycle + 1;
-        restart_words = 0;
-        repeat (6) begin
-          step();
-          if (started[restart_node] === 1'b1) break;
-        end
-        check(started[restart_node] === 1'b1 && epoch_state[restart_node].target == held &&
-              epoch_state[restart_node].phase == EpochLabeling,
-              $sformatf("%s did not restart epoch %0d from scratch", node_text(restart_node), held));
-      end
-      // A restart keeps the epoch number, so routers that already ran it run nothing new.
-      // Both holders run it once their drain bits clear, and a last write starts an epoch
-      // that every router runs.
+      held = epoch_state[restart_node].target;
+      $display("%s: %s and %s drain epoch %0d, trigger at cycle %0d", test_name, node_text(restart_node),
+               node_text(restart_watch), held, cycle + 1);
+      value ^= 1 << 1;
+      schedule(cycle + 1, EventOverride, restart_node, 0, value);
+
       guard = 0;
-      while (!(epoch_state[restart_node].phase == EpochIdle && epoch_state[restart_watch].phase == EpochIdle)) begin
+      while (epoch_state[restart_node].active != held) begin
         step();
         guard++;
-        if (guard > RunBound + 2500) fail("the restarted epoch was not run once the drain bits cleared");
+        check_soft(epoch_state[restart_node].target == held && !(started[restart_node] === 1'b1), "start at seven ahead",
+                   $sformatf("%s: started epoch %0d while epoch %0d was seven ahead", node_text(restart_node),
+                             epoch_state[restart_node].target, held));
+        if (guard > RunBound + 2500) fail($sformatf("%s never ran epoch %0d once its drain bit cleared", node_text(restart_node), held));
       end
-      value ^= 1 << 1;
-      schedule(cycle + 3, EventOverride, restart_node, 0, value);
-      settle("restart while the neighbor drains", RunBound);
-      check(restart_words > 0, $sformatf("%s never received a word of the restarted labeling while draining",
-                                         node_text(restart_watch)));
-      $display("%s: %0d words of the restarted labeling reached %s while it drained", test_name, restart_words,
-               node_text(restart_watch));
-      restart_at = -1;
+      repeat (3) begin
+        step();
+        if (started[restart_node] === 1'b1) break;
+      end
+      check(started[restart_node] === 1'b1 && epoch_state[restart_node].target == sr_epoch_t'(held + 1'b1),
+            $sformatf("%s did not start epoch %0d after running %0d", node_text(restart_node), sr_epoch_t'(held + 1'b1), held));
+      settle("trigger held while the target was seven ahead", RunBound + 2500);
     endtask
 
-    // Cuts the mesh between x = half - 1 and x = half, runs epochs on the low side until
-    // it is the given number of epochs ahead, and joins the two parts in one cycle
-    task run_join(int unsigned apart);
+    // Cuts the mesh between x = half - 1 and x = half and runs epochs on the low side until
+    // it is the given number of epochs ahead
+    int unsigned join_seam[$];  // low routers of the cut links, port x+
+
+    task split_apart(int unsigned apart);
       int unsigned half;
       int unsigned low;
       int unsigned high;
       int unsigned steps;
       int unsigned value;
-      int unsigned seam[$];
       half = SizeX / 2;
       low = node_at(0, 0, 0, 0);
       high = node_at(SizeX - 1, 0, 0, 0);
+      join_seam.delete();
       for (int unsigned n = 0; n < NumNodes; n++) begin
         sr_coords_t at;
         at = node_coords(n);
-        if (at[0] == sr_coord_t'(half - 1)) seam.push_back(n);
+        if (at[0] == sr_coord_t'(half - 1)) join_seam.push_back(n);
       end
-      foreach (seam[i]) schedule_link(cycle + 5, seam[i], 1, 0, urange(0, MaxSkew), chance(50));
+      foreach (join_seam[i]) schedule_link(cycle + 5, join_seam[i], 1, 0, urange(0, MaxSkew), chance(50));
       settle("mesh cut in two", RunBound);
 
       steps = (apart - int'(sr_epoch_t'(epoch_state[low].active - epoch_state[high].active))) & 15;
@@ -1657,12 +1657,141 @@ module tb_label_mesh
       end
       check(sr_epoch_t'(epoch_state[low].active - epoch_state[high].active) == sr_epoch_t'(apart),
             $sformatf("parts run epochs %0d and %0d, not %0d apart", epoch_state[low].active, epoch_state[high].active, apart));
+    endtask
 
+    // Joins the two parts in one cycle
+    task run_join(int unsigned apart);
+      split_apart(apart);
       merging = 1;
-      foreach (seam[i]) schedule_link(cycle + 5, seam[i], 1, 1, 0);
+      foreach (join_seam[i]) schedule_link(cycle + 5, join_seam[i], 1, 1, 0);
       settle($sformatf("parts joined %0d epochs apart", apart), RunBound);
       merging = 0;
-      $display("%s: joined parts run epoch %0d", test_name, epoch_state[low].active);
+      $display("%s: joined parts run epoch %0d", test_name, epoch_state[0].active);
+    endtask
+
+    // Fails two links of a losing router while it labels the winning epoch seven ahead of its
+    // active one. The trigger waits for that epoch to run and then starts the next.
+    task run_restart_seven_ahead();
+      int unsigned guard;
+      int unsigned r;
+      int unsigned count;
+      bit          found;
+      sr_epoch_t   held;
+      split_apart(9);
+      merging = 1;
+      foreach (join_seam[i]) schedule_link(cycle + 5, join_seam[i], 1, 1, 0);
+      guard = 0;
+      found = 0;
+      r = 0;
+      while (!found) begin
+        step();
+        guard++;
+        foreach (join_seam[i]) begin
+          sr_epoch_state_t now;
+          now = epoch_state[join_seam[i]];
+          if (!found && now.phase != EpochIdle && sr_epoch_t'(now.target - now.active) == sr_epoch_t'(7)) begin
+            found = 1;
+            r = join_seam[i];
+          end
+        end
+        if (guard > RunBound) fail("no router of the losing part labeled an epoch seven ahead of its active one");
+      end
+      held = epoch_state[r].target;
+      $display("%s: %s labels epoch %0d seven ahead of %0d, two of its links fail at cycle %0d", test_name, node_text(r), held,
+               epoch_state[r].active, cycle + 1);
+      count = 0;
+      for (int unsigned p = 2; p <= 4 && count < 2; p++) begin
+        if (!has_port(r, p)) continue;
+        schedule_link(cycle + 1, r, p, 0, 0);
+        count++;
+      end
+
+      guard = 0;
+      while (epoch_state[r].active != held) begin
+        step();
+        guard++;
+        check_soft(epoch_state[r].target == held, "restart at seven ahead",
+                   $sformatf("%s: target moved from %0d to %0d before the run", node_text(r), held, epoch_state[r].target));
+        check_soft(!(started[r] === 1'b1), "restart at seven ahead", $sformatf("%s: epoch %0d started again", node_text(r), held));
+        if (guard > RunBound) fail($sformatf("%s never ran epoch %0d", node_text(r), held));
+      end
+      repeat (3) begin
+        step();
+        if (started[r] === 1'b1) break;
+      end
+      check(started[r] === 1'b1 && epoch_state[r].target == sr_epoch_t'(held + 1'b1),
+            $sformatf("%s did not start epoch %0d after running %0d", node_text(r), sr_epoch_t'(held + 1'b1), held));
+      settle("links failed at a router seven ahead during the join", RunBound);
+      merging = 0;
+    endtask
+
+    // A seam router of the losing part loses its own links as the seam rises, so its only live
+    // neighbor is far. It still ends its rounds and runs its stepping epoch.
+    task run_all_far();
+      int unsigned guard;
+      int unsigned r;
+      sr_epoch_t   step_epoch;
+      longint      at;
+      split_apart(9);
+      r = join_seam[0];
+      step_epoch = epoch_state[r].active + 1'b1;
+      merging = 1;
+      at = cycle + 5;
+      foreach (join_seam[i]) schedule_link(at, join_seam[i], 1, 1, 0);
+      for (int unsigned p = 2; p <= NumNetPorts; p++)
+        if (has_port(r, p)) schedule_link(at, r, p, 0, 0);
+      guard = 0;
+      while (!(epoch_state[r].active == step_epoch && epoch_state[r].phase != EpochLabeling)) begin
+        step();
+        guard++;
+        if (guard > RunBound) fail($sformatf("%s, with only a far neighbor, never ran epoch %0d", node_text(r), step_epoch));
+      end
+      $display("%s: %s ran epoch %0d with only a far neighbor at cycle %0d", test_name, node_text(r), step_epoch, cycle);
+      settle("a seam router whose only live neighbor is far", RunBound);
+      merging = 0;
+    endtask
+
+    // Cuts the mesh into four quarters around the z axis, numbers their epochs four apart in
+    // order around the ring, and joins them in one cycle
+    task run_join_ring();
+      int unsigned hx;
+      int unsigned hy;
+      int unsigned corner[4];
+      int unsigned cuts[$];
+      sr_epoch_t   base;
+      hx = SizeX / 2;
+      hy = SizeY / 2;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        sr_coords_t at;
+        at = node_coords(n);
+        if (at[0] == sr_coord_t'(hx - 1)) cuts.push_back(n * 16 + 1);
+        if (at[1] == sr_coord_t'(hy - 1)) cuts.push_back(n * 16 + 3);
+      end
+      foreach (cuts[i]) schedule_link(cycle + 5, cuts[i] / 16, cuts[i] % 16, 0, urange(0, MaxSkew), chance(50));
+      settle("mesh cut in four", RunBound);
+
+      corner[0] = node_at(0, 0, 0, 0);
+      corner[1] = node_at(SizeX - 1, 0, 0, 0);
+      corner[2] = node_at(SizeX - 1, SizeY - 1, 0, 0);
+      corner[3] = node_at(0, SizeY - 1, 0, 0);
+      base = epoch_state[corner[0]].active;
+      for (int k = 1; k < 4; k++) begin
+        int unsigned steps;
+        int unsigned bit_index;
+        steps = (int'(base) + 4 * k - int'(epoch_state[corner[k]].active)) & 15;
+        bit_index = (node_coords(corner[k])[0] == 0) ? 1 : 0;  // a port off the mesh, no label changes
+        for (int unsigned i = 0; i < steps; i++) begin
+          schedule(cycle + 3, EventOverride, corner[k], 0, cmd[corner[k]].fault_override[NumNetPorts-1:0] ^ (1 << bit_index));
+          settle($sformatf("quarter %0d epoch step %0d", k, i + 1), RunBound);
+        end
+      end
+      $display("%s: quarters run epochs %0d %0d %0d %0d", test_name, epoch_state[corner[0]].active,
+               epoch_state[corner[1]].active, epoch_state[corner[2]].active, epoch_state[corner[3]].active);
+
+      merging = 1;
+      foreach (cuts[i]) schedule_link(cycle + 5, cuts[i] / 16, cuts[i] % 16, 1, 0);
+      settle("four quarters joined in a ring", RunBound);
+      merging = 0;
     endtask
 
     // Runs until some router leaves idle, at most the given cycles
@@ -1870,6 +1999,12 @@ module tb_label_mesh
 
         "join_9": run_join(9);
 
+        "restart_seven_ahead": run_restart_seven_ahead();
+
+        "all_far": run_all_far();
+
+        "join_ring": run_join_ring();
+
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
     endtask
@@ -1895,8 +2030,6 @@ module tb_label_mesh
       pop_now = 0;
       epoch_pushes = 0;
       merging = 0;
-      restart_at = -1;
-      restart_words = 0;
       for (int unsigned n = 0; n < NumNodes; n++) begin
         rst_n[n] = 1'b0;
         cmd[n] = '0;
