@@ -247,7 +247,7 @@ def main():
     # Tests start as soon as their own build is done, so unit tests run while the mesh builds
     jobs = max(1, options.jobs)
     parallel_builds = max(1, min(len(needed), jobs, 3))
-    per_build_jobs = max(1, cores // parallel_builds)
+    per_build_jobs = max(1, jobs // parallel_builds)
     passed = failed = known = 0
     measures = []
     seconds_of = {}
