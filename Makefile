@@ -11,7 +11,7 @@ COVERAGE  ?= 0
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab formal coverage synth model mutants pnr pnr-report clean
+.PHONY: all lint test elab formal coverage synth gate model mutants pnr pnr-report clean
 
 all: lint elab test
 
@@ -59,7 +59,11 @@ formal:
 # SYNTHESIS AND LAYOUT
 
 synth:
-	bash syn/run_flow.sh synth
+	@set -e; for b in $(BUILDS); do bash syn/run_flow.sh synth sr_router_$$b; done
+
+# Gate-level checks of the netlist of the last make synth
+gate:
+	SR_BUILD_DIR=$(BUILD) bash dv/gate/run_gate.sh
 
 # Layout runs unit by unit, since the whole router is far past what places
 # and routes here

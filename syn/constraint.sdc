@@ -11,6 +11,20 @@ if {[llength [get_ports -quiet clk_i]] > 0} {
   create_clock -name core_clock -period $clk_period
 }
 
+# CLOCK INSERTION
+# The router's clock tree brings every register to about the same insertion
+# delay, so a path between two units starts and ends at clocks of that
+# latency. Port budgets are therefore taken against a virtual clock with
+# that latency as its source latency, and the unit's own registers see the
+# same value as ideal latency until the flow propagates its tree. The value
+# lies between the register block's tree after CTS at the fast and the slow
+# corner, because one latency serves both and the fast tree sets the hold
+# margin at the unit's outputs.
+set clock_insertion 120
+set_clock_latency $clock_insertion [get_clocks core_clock]
+create_clock -name port_clock -period $clk_period
+set_clock_latency -source $clock_insertion [get_clocks port_clock]
+
 # ARRIVAL TIMES
 # Each signal between two units is given one arrival time, as a fraction of
 # the period. The receiving unit sees it as its input delay and the sending
@@ -51,16 +65,16 @@ proc unit_ports {name} {
 proc input_at {fraction names} {
   foreach name $names {
     set ports [unit_ports $name]
-    set_input_delay -max [expr {$::clk_period * $fraction}] -clock core_clock $ports
-    set_input_delay -min $::input_min -clock core_clock $ports
+    set_input_delay -max [expr {$::clk_period * $fraction}] -clock port_clock $ports
+    set_input_delay -min $::input_min -clock port_clock $ports
   }
 }
 
 proc output_by {fraction names} {
   foreach name $names {
     set ports [unit_ports $name]
-    set_output_delay -max [expr {$::clk_period * $fraction}] -clock core_clock $ports
-    set_output_delay -min $::output_min -clock core_clock $ports
+    set_output_delay -max [expr {$::clk_period * $fraction}] -clock port_clock $ports
+    set_output_delay -min $::output_min -clock port_clock $ports
   }
 }
 

@@ -5,6 +5,6 @@ if {[llength [get_ports -quiet rst_ni]] > 0} {
   set reset [get_ports rst_ni]
   unset_path_exceptions -from $reset
   set period [get_property [get_clocks core_clock] period]
-  set_input_delay -max [expr {0.25 * $period}] -clock core_clock $reset
-  set_input_delay -min 20 -clock core_clock $reset
+  set_input_delay -max [expr {0.25 * $period}] -clock port_clock $reset
+  set_input_delay -min 20 -clock port_clock $reset
 }

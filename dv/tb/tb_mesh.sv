@@ -209,6 +209,12 @@ module tb_mesh;
 
   // ROUTERS AND LINKS
 
+`ifdef SR_GATE_NODE
+  localparam int GateNode = `SR_GATE_NODE;
+`else
+  localparam int GateNode = -1;
+`endif
+
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
     assign router_rst_n[n] = rst_n && !router_reset[n];
 
@@ -238,29 +244,58 @@ module tb_mesh;
           .irq_o         (irq[n])
       );
     end else begin : g_3d
-      sr_router_3d u_router (
-          .clk_i         (clk),
-          .rst_ni        (router_rst_n[n]),
-          .node_i        (node_coords(n)),
-          .extent_i      (Extent),
-          .link_up_i     (link_up[n]),
-          .flit_i        (flit_in[n]),
-          .flit_o        (flit_out[n]),
-          .credit_i      (credit_in[n]),
-          .credit_o      (credit_out[n]),
-          .sideband_i    (sideband_in[n]),
-          .sideband_o    (sideband_out[n]),
-          .inject_valid_i(inject_valid[n]),
-          .inject_ready_o(inject_ready[n]),
-          .inject_flit_i (inject_flit[n]),
-          .eject_valid_o (eject_valid[n]),
-          .eject_ready_i (eject_ready[n]),
-          .eject_flit_o  (eject_flit[n]),
-          .epoch_change_o(epoch_change[n]),
-          .apb_req_i     (apb_req[n]),
-          .apb_rsp_o     (apb_rsp[n]),
-          .irq_o         (irq[n])
-      );
+      // The gate-level check puts the synthesized router at one node
+      if (n == GateNode) begin : g_gate
+`ifdef SR_GATE_NODE
+        sr_router_3d_gate u_router (
+            .clk_i         (clk),
+            .rst_ni        (router_rst_n[n]),
+            .node_i        (node_coords(n)),
+            .extent_i      (Extent),
+            .link_up_i     (link_up[n]),
+            .flit_i        (flit_in[n]),
+            .flit_o        (flit_out[n]),
+            .credit_i      (credit_in[n]),
+            .credit_o      (credit_out[n]),
+            .sideband_i    (sideband_in[n]),
+            .sideband_o    (sideband_out[n]),
+            .inject_valid_i(inject_valid[n]),
+            .inject_ready_o(inject_ready[n]),
+            .inject_flit_i (inject_flit[n]),
+            .eject_valid_o (eject_valid[n]),
+            .eject_ready_i (eject_ready[n]),
+            .eject_flit_o  (eject_flit[n]),
+            .epoch_change_o(epoch_change[n]),
+            .apb_req_i     (apb_req[n]),
+            .apb_rsp_o     (apb_rsp[n]),
+            .irq_o         (irq[n])
+        );
+`endif
+      end else begin : g_rtl
+        sr_router_3d u_router (
+            .clk_i         (clk),
+            .rst_ni        (router_rst_n[n]),
+            .node_i        (node_coords(n)),
+            .extent_i      (Extent),
+            .link_up_i     (link_up[n]),
+            .flit_i        (flit_in[n]),
+            .flit_o        (flit_out[n]),
+            .credit_i      (credit_in[n]),
+            .credit_o      (credit_out[n]),
+            .sideband_i    (sideband_in[n]),
+            .sideband_o    (sideband_out[n]),
+            .inject_valid_i(inject_valid[n]),
+            .inject_ready_o(inject_ready[n]),
+            .inject_flit_i (inject_flit[n]),
+            .eject_valid_o (eject_valid[n]),
+            .eject_ready_i (eject_ready[n]),
+            .eject_flit_o  (eject_flit[n]),
+            .epoch_change_o(epoch_change[n]),
+            .apb_req_i     (apb_req[n]),
+            .apb_rsp_o     (apb_rsp[n]),
+            .irq_o         (irq[n])
+        );
+      end
     end
 
     for (genvar d = 0; d < NumDims; d++) begin : g_dim

@@ -1,0 +1,29 @@
+// Flop models for Verilator of the flop cells the netlist uses beyond the flow's dff.v.
+module DFFHQx4_ASAP7_75t_R (
+    Q,
+    D,
+    CLK
+);
+  output reg Q;
+  input D, CLK;
+
+  always @(posedge CLK) Q <= D;
+endmodule
+
+// Set wins over reset, as in the cell library's table
+module DFFASRHQNx1_ASAP7_75t_R (
+    QN,
+    D,
+    RESETN,
+    SETN,
+    CLK
+);
+  output reg QN;
+  input D, RESETN, SETN, CLK;
+
+  always @(posedge CLK or negedge RESETN or negedge SETN) begin
+    if (!SETN) QN <= 1'b0;
+    else if (!RESETN) QN <= 1'b1;
+    else QN <= ~D;
+  end
+endmodule
