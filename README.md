@@ -48,7 +48,8 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 | `make test` | builds the Verilator testbenches and runs every test in `dv/tests/*.list`, with `COVERAGE=1` built with line and user coverage |
 | `make formal` | SymbiYosys proofs of the allocators, the output port's credits and the reconfiguration controller's drain |
 | `make coverage` | line and branch coverage of every file in `rtl/` against 90% and the test plan's cover points, from the data of the last `make test COVERAGE=1`, outside CI |
-| `make synth` | OpenROAD flow synthesis of the 3D build on ASAP7 and a timing report at 1.875 ns |
+| `make synth` | OpenROAD flow synthesis of the 3D and 4D builds on ASAP7 and a timing report of each at 1.875 ns |
+| `make gate` | gate-level checks of the 3D netlist of the last `make synth`: reset from X in Icarus with every control output checked known, and `mesh_latency_3d` with the netlist at the measured interior router, outside CI |
 | `make pnr` | OpenROAD flow layout on ASAP7 at 1.875 ns, one unit at a time (`UNITS=` to choose), outside CI |
 | `make pnr-report` | cells, area, setup and hold slack at the WC and BC corners, router DRC count and unrouted nets per unit, failing on a missing report |
 | `make model` | rumur models of the label and epoch protocol, outside CI (installs the Debian package `rumur` when missing) |
@@ -56,7 +57,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` runs the formal proofs and the mutant rows beside the tests. On a clean clone of this version it took 2,198 s on 8 cores (188 passed, 0 failed). It has not been timed on two cores.
+`.ci/run` runs the formal proofs and the mutant rows beside the tests. On a clean clone of this version, on 8 cores shared with a synthesis and a layout run, its tests took 2,890 s (10,244 CPU seconds) and ended with 154 passed and 2 failed: `uniform_4d_seed31` and `uniform_4d_seed32` passed the 900 s wall-clock limit of that version. Both passed when run again alone with the same binary (539 s and 528 s), and their limit is now 1,800 s. The whole run took 5,215 s, most of the time past the tests in the mutant rows of the label engine, each of which builds the label bench on one core. It has not been timed on two cores, where the tests alone need about 10,000 CPU seconds.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
@@ -72,32 +73,36 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.410 and 0.423 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +38 ps at the slow corner (switch allocator to its output arbiter), hold +1 ps at the fast corner, 376,585 cells | `make synth` |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +67.7 ps at the slow corner (reconfiguration phase register to a switch allocator output arbiter), hold +1.1 ps at the fast corner, 379,146 cells | `make synth` |
+| clock on ASAP7, 4D build | 1.875 ns | synthesis only: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells | `make synth` |
 
-The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart (51,803 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
+The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart, and a link that fails while the target is seven ahead (57,895 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). All four proofs pass on this version. The proofs, their sizes and run times are in `doc/verification.rst`.
 
-`make mutants` runs the 31 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 29 were run on this version and every one was killed. The results are in `doc/verification.rst`.
+`make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run in the `.ci/run` above, and 34 were killed. M51 survived its drawn input port test and was killed by `link_down_3d_interior` in a separate run, which its row now names (see `doc/verification.rst`).
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. They were measured on the version before the far face rules and the epoch join, and `make synth` has not been run on this version.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. They were measured on this version.
 
-The 3D router synthesizes to about 376,600 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time, so the budgets of the two units on a path add up to the 1.875 ns period, and the reset is timed from the clock tree step on. No unit has completed its layout yet (see Known issues).
+The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time, so the budgets of the two units on a path add up to the 1.875 ns period, and the reset is timed from the clock tree step on. No unit has completed its layout yet (see Known issues).
 
 ## Known issues
 
-- The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). A trial of packet admission with occupancy caps on the pool lowered the peak to about 0.30 and failed `o1_response_drain`, so it is not in this version ("Packet admission trial" in `doc/verification.rst`).
+- The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). Two trials of packet admission, with occupancy caps on the pool and then with the caps and the share limit together, lowered the peak to 0.300 and 0.296 and failed `o1_response_drain`, so admission is not in this version ("Packet admission trial" in `doc/verification.rst`). The length field in the head, its check at the local input and the local input's own testbench came with admission and are not in this version either.
 - With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
 - The turn back at the far face (row `top - 2` of the last plane's inc network) is shown complete by the model's enumeration and accepted by both allocators, but no mesh test makes it happen.
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
-- The review of the epoch join found open faults: three or more parts that join in a cycle can wait on each other for good (K1), a head from across the seam can be honored after the receiver runs a newer epoch (K2), and a local trigger while the target is seven epochs ahead restarts that epoch without a new number, which leaves routers that already ran it on stale labels (K3, older than the join rule, which makes it more frequent). Joins are tested in the label bench only, and no mesh test joins two parts.
+- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, known issue). A fix needs an order of parts that does not wrap, for which the sideband word has no room today. Joins of two parts are tested in the label bench only, and no mesh test joins two parts.
+- `label_3d_all_far` fails: a router whose only live neighbor is far (design review K4) is not seen to run the stepping epoch 11 at router (1,0,0). It is not yet known whether the bench's check or the RTL is wrong.
+- The fixes of K2, K3 and K5 (no lookahead word older than the route epoch, a trigger held while the target is seven ahead, and a new epoch when a word of the active epoch changes) change the architecture and have had no design review of their own. They pass the label bench, the reconfiguration proof, the message model (57,895 states, no error) and every mesh test, but no test makes a trigger in the winning part during a join (K5), and the message model has no lookahead words (K2).
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Node removal completes after a quiet window, cannot see a neighbor's allocated head that has not yet left it, and can report completion while an output port still holds unconfirmed records that the controller has not yet taken.
-- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle. The label engine has no mutant row yet.
+- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - No test brings a neighbor's unstable word to the route computation (design review E10), makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). These rules are checked by assertions in every test. The draining clause of E10 (review row H6) is closed and tested in the label bench (`label_3d_drain_restart`, `label_4d_drain_restart`).
 - The monitor of the mesh testbench follows epochs by heuristics. A link that rises at its two ends a few cycles apart around the start of an epoch is counted in that epoch.
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has not yet been run under coverage, so no figure is stated. The `blocked` scenario of the output port bench fails on some seeds in both builds (seeds 9 and 20 in the ordinary build), not yet traced, and its listed seed 14 fails only under coverage.
 - The output port proof is bounded at 20 cycles on a reduced buffer. No proof of drain progress within a bound exists yet.
-- `make pnr` has not completed for any unit. A partial run of the register block missed setup by 30 ps at the WC corner after global route (`override_q` to `cmd_o`), because the SDC's register arrival budget leaves no room for the clock tree's insertion delay. The unit port budgets are estimates from the driving logic.
-- `make synth` and the gate-level checks have not been run on this version.
+- `make pnr` has completed for three units. The crossbar (9,545 cells) and the route computation (568 cells) meet setup and hold at both corners with no DRC violation and no unrouted net. The register block (4,725 cells) meets setup (+95.6 ps WC, +272.7 ps BC) but misses hold by 14.4 ps at the BC corner from `override_q` to `cmd_o`. Those runs took the port budgets against a clock insertion of 150 ps, the register block's tree at the slow corner. The SDC now takes 120 ps, between the fast and slow trees, and the register block has not been run again with it. The other eight units have not completed their layout. The unit port budgets are estimates from the driving logic.
+- The 4D build misses the 1.875 ns clock at synthesis by 123 ps (`make synth`), on paths inside the switch allocator from its crossbar select registers to the last-grant registers of its output arbiters. It has not been fixed.
+- `make gate` has run its reset check from X in Icarus on this version, which passes (a copy of its testbench that never asserts reset reports the unknown outputs), but its mesh test with the netlist at one router has not been run.
