@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 20
+mode prove
+depth 3
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS sr_pkg.sv sr_output_port.sv fv_output_port.sv --top fv_output_port -G BufDepth=16
+read_slang -DSYNTHESIS sr_pkg.sv sr_output_port.sv fv_output_port.sv --top fv_output_port
 prep -top fv_output_port
 async2sync
 

@@ -2,7 +2,7 @@
 module fv_output_port
   import sr_pkg::*;
 #(
-    parameter  int unsigned BufDepth = 16,  // reduced sizes keep the proof short
+    parameter  int unsigned BufDepth = 32,
     localparam sr_cfg_t     Cfg      = '{
         NumDims: 3,
         BufDepth: BufDepth,
@@ -169,19 +169,20 @@ module fv_output_port
 
   localparam int unsigned ShareMax = largest_share();
 
-  logic   buffer_ok;
-  count_t pool_in_use;
+  // The sum is an int because four 6-bit counts can wrap a 6-bit total
+  logic buffer_ok;
+  int   pool_in_use;
 
   always_comb begin
     buffer_ok   = 1'b1;
-    pool_in_use = '0;
+    pool_in_use = 0;
     for (int unsigned v = 0; v < NumVcs; v++) begin
       if (held_flits_q[v] > count_t'(Reserved)) begin
-        pool_in_use += held_flits_q[v] - count_t'(Reserved);
+        pool_in_use += int'(held_flits_q[v]) - int'(Reserved);
         if (held_flits_q[v] - count_t'(Reserved) > count_t'(ShareMax)) buffer_ok = 1'b0;
       end
     end
-    if (pool_in_use > count_t'(PoolSize)) buffer_ok = 1'b0;
+    if (pool_in_use > int'(PoolSize)) buffer_ok = 1'b0;
   end
 
   // The receiver's buffer is never overrun, and no VC holds more than its pool share
@@ -198,5 +199,122 @@ module fv_output_port
 
   NoFlitWhileDown :
   assert property (@(posedge clk_i) !rst_ni || !flit.valid || link_up_q);
+
+  // SENDER INVARIANTS
+
+  // These restate assertions of the port itself, so that k-induction can start from
+  // any state that satisfies them. The port's own copies are left out of the proof
+  // because they are compiled only for simulation.
+  localparam int unsigned ShareScale = 2;
+
+  typedef logic [4:0] sender_count_t;
+
+  sender_count_t [NumVcs-1:0] out;
+  logic          [NumVcs-1:0] ready;
+  logic          [NumVcs-1:0] init_taken;
+  logic                       pool_ready;
+  logic                       pool_init_pending;
+  sender_count_t              pool_used;
+  logic          [       6:0] share        [NumVcs];
+  logic                       credit_valid;
+  logic          [VcWidth-1:0] credit_vc;
+
+  assign ready        = u_output_port.ready_q;
+  assign init_taken   = u_output_port.credit_init_q[NumVcs-1:0];
+  assign pool_ready   = u_output_port.pool_ready_q;
+  assign pool_used    = sender_count_t'(u_output_port.pool_used_q);
+  assign credit_valid = u_output_port.credit_valid_q;
+  assign credit_vc    = u_output_port.credit_vc_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      out[v]   = sender_count_t'(u_output_port.out_q[v]);
+      share[v] = 7'(u_output_port.share_q[v]);
+    end
+    pool_init_pending = u_output_port.credit_init_q[NumVcs] || credit_q.init[NumVcs];
+  end
+
+  logic sender_ok;
+  int   pool_sum;
+
+  always_comb begin
+    sender_ok = 1'b1;
+    pool_sum  = 0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (out[v] > sender_count_t'(Reserved)) pool_sum += int'(out[v]) - int'(Reserved);
+      if (int'(out[v]) > int'(Reserved + ShareMax)) sender_ok = 1'b0;
+      if (!ready[v] && (out[v] != '0)) sender_ok = 1'b0;
+      if (int'(share[v]) != ((out[v] > sender_count_t'(Reserved)) ? int'(out[v]) - int'(Reserved) : 0) +
+          int'(ShareScale) * int'(pool_used)) begin
+        sender_ok = 1'b0;
+      end
+    end
+    if (int'(pool_used) != pool_sum) sender_ok = 1'b0;
+    if (int'(pool_used) > int'(PoolSize)) sender_ok = 1'b0;
+    if (!pool_ready && (pool_used != '0)) sender_ok = 1'b0;
+    if (!link_up_q && ((out != '0) || (ready != '0) || pool_ready)) sender_ok = 1'b0;
+    if (!link_up_q && (credit_valid || (u_output_port.credit_init_q != '0))) sender_ok = 1'b0;
+    if (flit.valid && !link_up_q) sender_ok = 1'b0;
+    if (u_output_port.link_up_q != link_up_q) sender_ok = 1'b0;
+  end
+
+  SenderCountsConsistent :
+  assert property (@(posedge clk_i) !rst_ni || sender_ok);
+
+  // The grant in the select register passed the credit rule on the counts it now meets
+  logic   grant_ok;
+  count_t grant_out;
+
+  always_comb begin
+    grant_out = count_t'(out[sel_q.vc]);
+    grant_ok  = !sel_q.valid || !link_up_q || (ready[sel_q.vc] && ((grant_out < count_t'(Reserved)) ||
+        (pool_ready && (int'(grant_out) - int'(Reserved) < int'(ShareScale) * (int'(PoolSize) - int'(pool_used))))));
+  end
+
+  SentWithCredit :
+  assert property (@(posedge clk_i) !rst_ni || grant_ok);
+
+  // LINK INVARIANTS
+
+  // While the link is up, every flit counted by the sender is on the pins, in the
+  // receiver's buffer as a new flit, or on its way back as a credit
+  logic   link_ok;
+  count_t expected;
+
+  always_comb begin
+    link_ok = 1'b1;
+    if (!link_up_q && (credit_q.valid || (credit_q.init != '0))) link_ok = 1'b0;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      expected = held_flits_q[v] - stale_q[v] + count_t'(flit.valid && (flit.vc == VcWidth'(v))) +
+          count_t'(credit_q.valid && (credit_q.vc == VcWidth'(v))) +
+          count_t'(credit_valid && (credit_vc == VcWidth'(v)));
+      if (stale_q[v] > held_flits_q[v]) link_ok = 1'b0;
+      if (!link_up_q && (stale_q[v] != held_flits_q[v])) link_ok = 1'b0;
+      if (link_up_q && (count_t'(out[v]) != expected)) link_ok = 1'b0;
+      if ((stale_q[v] != '0) && (ready[v] || init_taken[v] || credit_q.init[v])) link_ok = 1'b0;
+      if ((stale_q[v] != '0) && (pool_ready || pool_init_pending) &&
+          (held_flits_q[v] > count_t'(Reserved))) begin
+        link_ok = 1'b0;
+      end
+    end
+  end
+
+  CountsMatchLink :
+  assert property (@(posedge clk_i) !rst_ni || link_ok);
+
+  // CREDIT COUNTERS
+
+  // A returned credit always finds a flit outstanding, and no counter passes its limit
+  logic counters_ok;
+
+  always_comb begin
+    counters_ok = 1'b1;
+    for (int unsigned v = 0; v < NumVcs; v++) begin
+      if (credit_valid && (credit_vc == VcWidth'(v)) && (out[v] == '0)) counters_ok = 1'b0;
+    end
+  end
+
+  NoCreditUnderflow :
+  assert property (@(posedge clk_i) !rst_ni || counters_ok);
 
 endmodule
