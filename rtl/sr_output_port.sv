@@ -510,6 +510,19 @@ module sr_output_port
 
   NoRecordInReset :
   assert property (@(posedge clk_i) !rst_ni |-> !record_o.valid);
+
+  // Credit invariants used by the unbounded proof
+  NoCreditHeldWhileDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_up_q |-> !credit_valid_q && credit_init_q == '0);
+
+  FlitOnlyWhileUp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_o.valid |-> link_up_q);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_credit_check
+    ReservedOnlyBeforePool :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !pool_ready_q |-> out_q[v] <= Reserved);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
