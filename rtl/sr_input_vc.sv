@@ -646,6 +646,32 @@ module sr_input_vc
 
   ClosingEndsInOneCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) closing_q |=> !closing_q);
+
+  HeadHasCandidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == VcWait || state_q == VcActive |-> cand_valid_q != '0);
+
+  SentAfterRead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_sent_q |-> head_read_q);
+
+  WaitingHeadUnread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == VcWait |-> !head_read_q && !head_sent_q && !closing_q);
+
+  FirstCycleAfterDecode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_q |-> state_q == VcWait || state_q == VcSink);
+
+  // Drain progress steps: once labels are stable a waiting head asks for a VC or a
+  // re-route in every cycle after its first, and it stops waiting only when granted
+  // or re-routed
+  NoSilentWait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting && !first_q && epoch_i.phase != EpochLabeling |-> va_req_o.valid || reroute_req_o);
+
+  WaitEndsByGrantOrReroute :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == VcWait && !va_grant_i.valid && !redecode_i |=> state_q == VcWait);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
