@@ -12,6 +12,8 @@ proofs=(
   "fv_alloc.sby prove_4d"
   "fv_output_port.sby"
   "fv_reconfig.sby"
+  "fv_drain.sby grant16"
+  "fv_drain.sby grant64"
 )
 
 passed=0
