@@ -45,7 +45,7 @@ First review
      - A head whose only candidate port went down waits for the next epoch, while the router waits for that head to drain before it runs the next epoch.
      - serious
      - Such heads are re-routed with the new labels as soon as they are stable and leave the drain count.
-     - ``trigger_during_labeling`` (mesh) and ``make model``. The mesh test is a known issue: a head whose only candidate port went down during labeling was never re-routed, and its packet hung.
+     - ``trigger_during_labeling`` (mesh) and ``make model``. The mesh test is a known issue: a head whose only candidate port went down during labeling was never re-routed, and its packet hung. ``fv_drain`` (``make formal``) proves for one input VC that such a head asks for a re-route in every draining cycle and gets it within the stated bound, given the re-route unit's answer time.
    * - L2
      - With link (1,0,0)-(2,0,0) down, a packet from (0,0,0) to (3,0,2) with zero y offset meets the cut in P0 dec, and its escape needs y- at the mesh edge. It is sunk though it never used the link.
      - serious
@@ -153,7 +153,7 @@ The sender's limit on each VC's share of the pool, and the specification's rules
      - With four VCs streaming the shares settle at 6, 6, 5 and 5 pool slots, so 30 slots are in use, not 32, and the pool in use can reach 24 (three VCs at 16, 6 and 2), which the text said it could not.
      - minor
      - The table and the sentence were corrected. The rate of one flit per cycle still holds, because the 27-cycle loop needs 27 slots.
-     - ``fv_output_port`` proves that no VC takes more than 16 pool slots and that the receiver is never overrun (``make formal``).
+     - ``fv_output_port`` proves, unbounded on the 32-slot buffer, that no VC takes more than 16 pool slots and that the receiver is never overrun (``make formal``).
    * - P2
      - After a link bounce a VC holding five old flits behind a blocked head withholds the pool bit, so each VC of the other class has only its two reserved slots, four flits per loop for the class instead of the six promised.
      - minor

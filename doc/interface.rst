@@ -461,6 +461,15 @@ We add these rules for the input ports:
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
 - The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
 
+A head that waits at the front of its VC while the router is draining is allocated an output VC or re-routed within B = R + G cycles. The count starts in the later of the cycle the router enters draining and the cycle the head starts to wait (after its decode, or after it returns to waiting when its port went down). The two terms are:
+
+- R = 12, the longest a re-route request waits for its result. An input port re-routes one head at a time, lowest VC first, and each re-route takes three cycles from the pick to the applied result, so a head waits for at most one re-route of each of the port's other three VCs and then for its own. This holds while each of those VCs asks for one re-route in that time.
+- G, the longest a head can keep a VC request up without a grant. It is set by the output side, that is by how long the output VCs the head can take stay held and by how many heads of its class win them first. The allocator orders the heads by age and round robin, but the time an output VC stays held depends on the network downstream, so G is a condition on the outputs and not a property of the input port.
+
+A waiting head asks for an output VC or for a re-route in every cycle after its first. Its candidates are settled two cycles after its decode. In draining a candidate port can come into use but cannot go down, because a port going down is a local trigger that returns the router to labeling. The head therefore asks for a re-route for at most R - 1 cycles, and then, if a candidate port comes into use, for an output VC for at most G cycles, and the grant or the re-route result comes in the next cycle.
+
+B covers the head at the front of its VC only. A head queued behind an earlier packet of its VC also waits for that packet to leave, which depends on the credits of the packet's own output port.
+
 Epoch-change indication
 -----------------------
 
