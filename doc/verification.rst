@@ -362,7 +362,7 @@ The label and epoch protocol was model-checked in rumur (``make model``, outside
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on three harnesses in ``dv/formal``. Each harness drives the unit's ports with free inputs restricted to what its neighbors in the router can offer, and states its properties as clocked assertions of one expression. The same properties are concurrent SVA inside the units, so every simulation checks them too.
+``make formal`` runs SymbiYosys on four harnesses in ``dv/formal``. Each harness drives the unit's ports with free inputs restricted to what its neighbors in the router can offer, and states its properties as clocked assertions of one expression. The properties of the units are also concurrent SVA inside the units, so every simulation checks them too. The exceptions are named below.
 
 =====================  ================================================================================  ===================================
 harness                property                                                                          proof
@@ -370,29 +370,81 @@ harness                property                                                 
 ``fv_alloc``           every output VC granted to at most one input VC, only when free, and ``alloc_o``  unbounded (k-induction), 3D and 4D
                        matching the grants; one flit per output port and one read per input port, each
                        from a request that had credit
-``fv_output_port``     the receiver's buffer is never overrun and no VC holds more than the largest      bounded, 20 cycles, on a 16-flit
-                       pool share the rule allows, with link drops and credit-init at any cycle;         buffer with W = 2, enough to fill it
-                       no flit leaves while the link is down                                             from reset
+``fv_output_port``     the receiver's buffer is never overrun and no VC holds more than the largest      unbounded (k-induction), on the
+                       pool share the rule allows, with link drops and credit-init at any cycle; a       32-flit buffer
+                       returned credit always finds a flit outstanding; the credit counters stay
+                       within their limits; no flit leaves while the link is down
 ``fv_reconfig``        a draining router with stable labels, no drain bit and no new trigger runs the    unbounded (PDR)
                        target epoch in the next cycle; the route epoch is active while labeling and the
                        target otherwise; active only moves to the target; one record taken per cycle;
                        the record count within the queue
+``fv_drain``           in draining, a head waiting at the front of its input VC is allocated or          unbounded (k-induction), for
+                       re-routed within B = R + G cycles; outside labeling a waiting head asks for a VC  G = 16 and G = 64
+                       or a re-route in every cycle after its first, and it stops waiting only by a
+                       grant or a re-route result
 =====================  ================================================================================  ===================================
 
-Each harness was checked once against a planted fault in a copy (an allocator that grants a VC that is not free, a pool share scale of 3, a run that waits for an extra condition), and each failed as it should.
+Credits
+-------
+
+The output port harness models the receiver's buffer as one count per VC and returns one credit per cycle for a flit that leaves it, with no wire delay. It sets W = 2 and K = 1, which size only the port's record history. The credit counters do not depend on them, and the hold for records only takes credit away. Flits left in the buffer by a link drop leave without a credit, and credit-init follows the specification's rules under Credit-init. The proof is k-induction at depth 3. It holds because the harness asserts these strengthening invariants, which the proof shows as well:
+
+- The sender's counts agree with one another: the pool in use is the sum of the VCs' pool shares, each share sum matches the counts, no VC passes its largest share, nothing is counted before credit-init, and everything is clear while the link is down.
+- While the link is up, each VC's count equals its new flits in the receiver's buffer, plus a flit in the output register, plus a credit in the receiver's credit register or in the sender's credit input register.
+- A VC that still holds flits from before a drop has had no credit-init since, and once the pool bit is on its way such a VC holds at most its two reserved flits.
+- The grant in the select register passed the credit rule on the counts it meets.
+
+The sender's invariants are SVA in ``sr_output_port`` as well, the last three of them as ``NoCreditHeldWhileDown``, ``FlitOnlyWhileUp`` and ``ReservedOnlyBeforePool``. The receiver model and the link invariants have no SVA in the RTL, because no single unit holds both ends of a link. In simulation the input buffer's own checks stand for them.
+
+Drain progress
+--------------
+
+``fv_drain`` holds the real ``sr_input_vc``. The harness drives its inputs as the input buffer's assertions allow, and it models the two units that answer a waiting head:
+
+- The re-route unit answers a request that stays up for R = 12 cycles by the last of them.
+- The VC allocator grants a request that has been up for G cycles in the next cycle. G is a condition on the outputs (see the specification, Heads and epochs), so the proof is run for G = 16 and G = 64.
+
+The draining window closes when the epoch state changes or a port goes down, because either returns the router to labeling. Ports may come into use inside the window. The bound is tight: B - 1 fails with a trace for both values of G (28 and 76 hold, 27 and 75 fail). The run also proved these steps, which are SVA in ``sr_input_vc``: ``NoSilentWait``, ``WaitEndsByGrantOrReroute``, and the invariants ``HeadHasCandidate``, ``SentAfterRead``, ``WaitingHeadUnread`` and ``FirstCycleAfterDecode`` that the induction needs. The bound itself is not SVA in the RTL, because it rests on the two modeled answer times.
+
+The proof does not cover:
+
+- the allocator's side of G, that is that the arbiters and the downstream release of output VCs keep a request unanswered for at most G cycles,
+- the re-route unit's side of R, which rests on each other VC of the port asking for one re-route in that time,
+- heads queued behind an earlier packet of the same VC, and so the time until the whole router has drained.
+
+Planted faults
+--------------
+
+Each harness was checked against a planted fault (a deliberate test bug) in a copy of the RTL, and each proof failed as it should. The rows of ``fv_alloc`` and ``fv_reconfig`` were run on an earlier version of the RTL and not again.
+
+==================  =====================================================================  ==================================================
+harness             fault                                                                  result
+==================  =====================================================================  ==================================================
+``fv_alloc``        the allocator grants a VC that is not free                             fails
+``fv_output_port``  pool share scale of 3 instead of 2                                     fails, a share invariant at step 9 (BMC, depth 45)
+``fv_reconfig``     the run waits for an extra condition                                   fails
+``fv_drain``        a head whose candidates are all down asks for a re-route only in idle  fails, ``NoSilentWait`` at step 4
+==================  =====================================================================  ==================================================
 
 The allocator harness offers a request from an input port to any output port but its own, except on the last plane's hd+, ld+ and ld- ports, where the route rules let a head turn back and leave by the port it arrived on. These are ports 3, 5 and 6 in 3D and ports 5, 7 and 8 in 4D. A local input offers only VC0 of each class.
 
-The results below are from one run of ``make formal`` (its script ``dv/formal/run_formal.sh``) on the present RTL. Run times were taken on a shared, heavily loaded machine.
+Results
+-------
 
-=======================  ==============  ======================================  ========
-proof                    engine          result                                  run time
-=======================  ==============  ======================================  ========
-``fv_alloc`` 3D          smtbmc, yices   pass, k-induction at depth 4            86 s
-``fv_alloc`` 4D          smtbmc, yices   pass, k-induction at depth 4            270 s
-``fv_output_port``       smtbmc, yices   pass, bounded at 20 cycles              194 s
-``fv_reconfig``          abc pdr         pass, unbounded                         2 s
-=======================  ==============  ======================================  ========
+The results below are from one run of ``make formal`` (its script ``dv/formal/run_formal.sh``) on the present RTL. Run times were taken on a shared, heavily loaded machine, with each proof on one core.
+
+=========================  ==============  ======================================  =====================
+proof                      engine          result                                  run time, wall and CPU
+=========================  ==============  ======================================  =====================
+``fv_alloc`` 3D            smtbmc, yices   pass, k-induction at depth 4            152 s, 95 s
+``fv_alloc`` 4D            smtbmc, yices   pass, k-induction at depth 4            843 s, 382 s
+``fv_output_port``         smtbmc, yices   pass, k-induction at depth 3            229 s, 123 s
+``fv_reconfig``            abc pdr         pass, unbounded                         46 s, 2 s
+``fv_drain`` G = 16        smtbmc, yices   pass, k-induction at depth 32           6 s, 3 s
+``fv_drain`` G = 64        smtbmc, yices   pass, k-induction at depth 80           29 s, 10 s
+=========================  ==============  ======================================  =====================
+
+The run took 1,305 s of wall time and 615 CPU seconds, at a load average near 30 on 8 cores. The CPU seconds are the closer estimate for one free core, about 10 minutes, and the 4D allocator proof takes most of them. The previous bounded output port proof took 194 s of wall time on a less loaded machine.
 
 Coverage
 ========
