@@ -313,7 +313,8 @@ module tb_output_port
       flit.vc = VcWidth'(v);
       flit.head = (i == 0);
       flit.tail = (i == length - 1);
-      flit.poison = flit.tail && chance(5);
+      flit.poison = 1'b0;
+      if (flit.tail) flit.poison = chance(5);
       flit.data = {$urandom, $urandom, $urandom, $urandom};
       pkt.flits.push_back(flit);
     end
@@ -1014,6 +1015,23 @@ module tb_output_port
     traffic_on = 1'b1;
   endtask
 
+  // The drain above ends when the sender side is idle, while the far receiver can still
+  // hold flits and owe credits. A scenario that blocks a VC downstream waits here first,
+  // because flits left in a blocked VC would keep their pool slots for good. Credit-init
+  // words stay on the wire until a flit arrives, so only flits and counts are waited for.
+  task automatic empty_receiver(int o, int limit);
+    longint start;
+    start = cycle;
+    forever begin
+      bit busy;
+      busy = flit_wire[o].size() > 0;
+      for (int v = 0; v < vc_count; v++) busy |= outstanding[o][v] != 0 || rx_slots[o][v].size() > 0;
+      if (!busy) break;
+      if (cycle - start > limit) fail($sformatf("port %0d: receiver still holds flits %0d cycles after the drain", o, limit));
+      run_cycles(1);
+    end
+  endtask
+
   // SCENARIOS
 
   function automatic void defaults();
@@ -1164,6 +1182,8 @@ module tb_output_port
     spec_pct = 100;
     traffic_on = 1'b0;
     only_port(port, 4'b1111);
+    empty_receiver(port, 500);
+    for (int v = 0; v < vc_count; v++) rx_share_peak[port][v] = 0;
     rx_blocked[port][0] = 1'b1;
     rx_blocked[port][1] = 1'b1;
     pending[port][0].push_back(stream_packet(port, 0, 8000));
