@@ -225,7 +225,7 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
      - A link repaired with skewed rises: the neighbor starts a new epoch from scratch and its first words show a node as usable that is unsafe once labeling settles. The upstream router, with no word of its route epoch from the neighbor, routes on that last word, and the packet is sunk two hops on without having used a failed link.
      - serious
      - Lookahead routes read only final labels. The word given for a port is the kept word of the route epoch when it shows a stability count at the diameter or the router is draining, and otherwise the last word since the link came up that showed one or was given so. A port is in use from its first such word until its link goes down, because an input VC cuts a worm whose port leaves use. The rule also covers kept words of the route epoch, since a neighbor that rejoins can label that epoch from scratch. A candidate whose port was not in use in the cycle its next-hop route was computed also counts as down, which closes the related stale route of ``link_flap_skewed``.
-     - ``link_flap_skewed`` (mesh). Before the routing rules it failed at cycle 3478 on a next-hop route made from the zero word of a link that fell in the cycle after the head's decode, and with this change it passed there too. No test yet brings an unstable word to the route computation.
+     - ``link_flap_skewed`` (mesh). Before the routing rules it failed at cycle 3478 on a next-hop route made from the zero word of a link that fell in the cycle after the head's decode, and with this change it passed there too. ``ip3d_x_unused_port_seed1``, ``ip3d_y_unused_port_seed2`` and ``ip4d_w_unused_port_seed3`` (input port bench) decode heads while their candidate ports are out of use with a zero lookahead word, as the label engine gives them while the neighbor's labels are not yet stable, and bring the ports into use 1 to 20 cycles later with a stable word. Each head must make no VC request before that and must leave with the next-hop route of the stable word. The choice of the lookahead word itself is made in the label engine and is not driven by these tests.
    * - E11
      - The specification did not say whether the 22 slots keep turning during the hold, nor whether a slot empties when its record is taken, so records could vanish or be reported twice after a second drop.
      - serious
@@ -235,7 +235,7 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
      - Three output ports fall a few cycles apart while one input port has tails of six packets caught unsent. Its four-entry queue of cut records fills before the controller serves it.
      - minor
      - While two or more cut records wait in the queue, the port's VCs that hold an output VC make no switch request. A tail is queued two cycles after its request and the port reads one flit per cycle, so the queue always has room and no record is lost. The stall ends after at most four of the port's records are taken (review row H5).
-     - Assertions on every input port in every test that has one (the queue never overflows, and only heads request while the guard is up). No test is known to fill the queue to the guard yet.
+     - Assertions on every input port in every test that has one (the queue never overflows, and only heads request while the guard is up). ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2`` and ``ip4d_w_cut_queue_seed3`` (input port bench) catch the tails of up to three packets unsent, each on its own output port, while the controller takes no record, so two or three cut records wait. In ``ip3d_x_cut_queue_seed1`` every one of the 120 cut records was offered with its fields and none was lost, but a VC that holds an output VC still requested the switch 30 times while two records waited, first in cycle 27. The tests are listed as known issues.
    * - E13
      - The end of the hold is given as about 22 times the number of record sources, which a test cannot check because epoch-change records and the rotation rule are not counted.
      - minor
@@ -245,7 +245,7 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
      - A head whose preferred port is held after a drop and whose other candidate is idle waits for the hold to end, up to about 290 cycles, because selection moves only when the preferred output VC is held by another packet.
      - minor
      - A held port stays up but its output VCs are not free, and selection moves whenever the preferred output VC is not free. Counting the port as down was rejected, because a head whose only port is held would then be re-routed to the same route again and again until the hold ended. Such a head now keeps its route and is allocated when the hold ends. The design already behaved so, and only the specification changed.
-     - ``out3d_hold_seed8`` and ``out4d_hold_seed16`` check that a held port offers no VC and no credit with its link up again. A router assertion in every mesh test checks that when a head's preferred output VC is not free and its other one is, the other one is allocated in that cycle, to this head or to another. No test yet makes a head leave a held port for its other candidate.
+     - ``out3d_hold_seed8`` and ``out4d_hold_seed16`` check that a held port offers no VC and no credit with its link up again. A router assertion in every mesh test checks that when a head's preferred output VC is not free and its other one is, the other one is allocated in that cycle, to this head or to another. ``ip3d_x_held_port_seed1``, ``ip3d_y_held_port_seed2`` and ``ip4d_x_held_port_seed3`` (input port bench) hold one candidate's port (not free, no credit, link up): a head with a free other candidate leaves on it with the route it carried, an equal head moves its preference to the free candidate from its second request, and a head whose only candidate is held keeps requesting it until the hold ends. ``ip3d_x_held_port_seed1`` and ``ip3d_y_held_port_seed2`` pass. ``ip4d_x_held_port_seed3`` has not been run yet.
    * - E15
      - A tail read in the cycle before its link drops is not sent, and the text freed a slot only after its flit was sent onward, which would leak one credit upstream.
      - minor

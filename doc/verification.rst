@@ -49,6 +49,9 @@ test                              purpose
 ``route_enum_*_plane_sets``       two or three dead links in one plane, counted in the same way
 ``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
 ``ip*_reroute_suspect_seed*``     heads with ``suspect`` set are re-routed under a newer epoch, either after waiting with every candidate port down while the router labels or at decode with an older epoch, and must carry the model's route with ``suspect`` cleared
+``ip*_unused_port_seed*``         a head is decoded while its candidate ports are out of use with a zero lookahead word, and the ports come into use 1 to 20 cycles later with a stable word: the head makes no VC request before that and leaves with the next-hop route of the stable word (design review E10)
+``ip*_held_port_seed*``           one candidate's port is held for unconfirmed records: a head leaves on its free other candidate with the route it carried, an equal head moves its preference off the held port, and a lone head on a held port keeps requesting it until the hold ends (E14)
+``ip*_cut_queue_seed*``           tails of up to three packets, each on its own output port, are caught unsent while the controller takes no record: every cut record and its fields, no switch request from a VC that holds an output VC while two cut records wait, and a waiting head that keeps its requests (E12)
 ``out*``                          output ports: random traffic, reset in mid-traffic, single-VC and multi-VC rates, blocked VCs, cuts and unconfirmed records at link drops, a short link
 ``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
 ``alloc*_turnback_seed*``         heads on the last plane's hd+ and ld+ inputs and on the local input leave by their own port (the ld- turn back at the far face is not generated), against other heads for the same ports (no other input asks for its own port, because the allocators do not accept such a request)
@@ -85,6 +88,15 @@ test                              purpose
 ================================  =================================================================================================
 
 A head arrives on either VC of a network port, so the route compute sweeps drive ``arrival_vc_i`` with both values there and with VC0 at the local port. Only the 4D hold reads that VC. Run once with a copy of the model that ignores the arrival VC it is given, ``route_compute_mesh_4d`` finds 169,920 of its 24,702,768 routes different from the RTL.
+
+Input port rounds
+=================
+
+The ``reroute_suspect``, ``unused_port``, ``held_port`` and ``cut_queue`` scenarios of ``tb_input_port`` send one round of packets at a time and drive the port's neighbors directly. ``port_up_i`` and the lookahead words stand for the label engine, ``ovc_free_i`` and ``ovc_credit_i`` for the output ports, and ``record_ready_i`` for the reconfiguration controller. The VC and switch allocators are modeled by the bench, as in the other scenarios.
+
+- Unused rounds. A port out of use has ``port_up_i`` low and a zero lookahead word. Its stable word has random masks. In 84 of the 120 rounds of ``ip3d_x_unused_port_seed1`` and 94 of the 120 of ``ip3d_y_unused_port_seed2`` the zero word gives another next-hop route than the stable word, so a head forwarded with the route computed at its decode would fail the route check in those rounds.
+- Held rounds. A held port has ``ovc_free_i`` and ``ovc_credit_i`` low with ``port_up_i`` high, and the allocator model grants no VC on it. The speculative request of a head whose preferred output VC is held is not checked at the port. The allocator bench takes the rule that a speculative request needs a free VC with a credit as the allocators' own (such a request does not compete), and the signals between the units are not specified.
+- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack.
 
 Output port testbench
 =====================
@@ -129,6 +141,24 @@ case                             measured    specification
 4 VCs streaming                  1.000       1
 other class, two VCs blocked     0.222       6 per loop
 ===============================  ==========  ===============
+
+Blocked scenario
+----------------
+
+The ``blocked`` scenario starts right after the drain that ends the first traffic of every test. That drain ends once the sender side is idle, while the far receiver can still hold flits of the first packets and owe their credits. On some seeds flits of VC 1 were still in the receiver when the scenario blocked that VC, so they kept their pool slots for good, and VC 0 then reached only 11 to 15 of its 16 pool slots. The check of the first blocked VC's share failed there. The RTL was not at fault. The scenario now waits until its port's receiver holds no flit and the sender counts none outstanding, and it measures the pool share peaks from that point.
+
+Seeds 1 to 40 of the scenario were run in both configurations, in the ordinary build and in the coverage build (``COVERAGE=1``), with the test binaries called directly:
+
+=========================  ==========================================  =========================
+build                      before the change                           after the change
+=========================  ==========================================  =========================
+3D, ordinary               39 of 40 pass (seed 2 fails)                40 of 40 pass
+4D, ordinary               37 of 40 pass (seeds 9, 20 and 38 fail)     40 of 40 pass
+3D, coverage               36 of 40 pass (seeds 1, 11, 27 and 36 fail)  not run
+4D, coverage               37 of 40 pass (seeds 14, 19 and 39 fail)    not run
+=========================  ==========================================  =========================
+
+Every failure before the change was the share check above. The listed ``out4d_blocked_seed14`` failed only in the coverage build because the two builds drew different random sequences from the same seed, so the same seed built different first traffic. The packet source set a tail's poison bit with ``flit.tail && chance(5)``. In the ordinary build Verilator 5.052 calls ``chance`` for every flit and drops the short circuit, while the coverage build keeps it, because its branch counters split the expression. The two builds therefore consumed a different number of random values per packet from the first packet on. No uninitialized value or race was involved: seed 14 of the 4D ordinary build gives the same output with ``+verilator+rand+reset+0`` and ``+2``, and so does the coverage build. Both benches now draw the poison bit in an ``if`` on the tail flit. The coverage build has not been run again since that change, so it is not yet shown that the two builds now draw the same sequence, and other expressions of the benches may still be evaluated differently.
 
 Rows M30 to M38 of the mutant table were drawn for these units with ``draw_mutants.py`` (four in the output port, one in the crossbar, two in each local port) and written to the table before any of them was run. Each was then run once with ``run_mutants.py``.
 

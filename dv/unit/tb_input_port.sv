@@ -37,6 +37,10 @@ module tb_input_port
   sr_st_grant_t                          st_grant;
   sr_flit_t                              st_flit;
   logic               [     NumVcs-1:0]  drain;
+  logic [NumPorts-1:0][NumVcs-1:0]       ovc_free_in;
+  logic [NumPorts-1:0][NumVcs-1:0]       ovc_credit_in;
+  sr_record_req_t                        record_out;
+  logic                                  record_ready_in;
 
   always #5 clk_i = ~clk_i;
 
@@ -57,8 +61,8 @@ module tb_input_port
       .neighbor_word_i(neighbor_word),
       .port_up_i      (port_up),
       .epoch_i        (epoch_state),
-      .ovc_free_i     ('1),
-      .ovc_credit_i   ('1),
+      .ovc_free_i     (ovc_free_in),
+      .ovc_credit_i   (ovc_credit_in),
       .va_req_o       (va_req),
       .va_grant_i     (va_grant),
       .sa_req_o       (sa_req),
@@ -66,8 +70,8 @@ module tb_input_port
       .st_flit_o      (st_flit),
       .drain_o        (drain),
       .empty_o        (),
-      .record_o       (),
-      .record_ready_i (1'b1)
+      .record_o       (record_out),
+      .record_ready_i (record_ready_in)
   );
 
   // PACKETS
@@ -120,10 +124,14 @@ module tb_input_port
 
   // RE-ROUTE ROUNDS
 
-  // One head per round, carrying suspect. A waiting head has every candidate
-  // port down while the router labels a newer epoch, and a decode head
-  // arrives with an epoch older than the active one.
-  typedef enum int {RoundWait, RoundDecode} round_kind_e;
+  // One head per round. In the suspect rounds a waiting head has every candidate
+  // port down while the router labels a newer epoch, or a decode head arrives
+  // with an epoch older than the active one. An unused round keeps the head's
+  // candidate ports out of use, with a zero lookahead word, until after its
+  // decode. A held round holds one candidate's port for unconfirmed records. A cut
+  // round catches the tails of up to three packets unsent, each on its own output
+  // port, while the record controller takes nothing, and keeps a fourth head waiting.
+  typedef enum int {RoundWait, RoundDecode, RoundUnused, RoundHeld, RoundCut} round_kind_e;
 
   round_kind_e                round_kind;
   Packet                      round_packet;
@@ -134,6 +142,45 @@ module tb_input_port
   int unsigned                rounds_decode;
   int unsigned                rounds_stale_differs;  // a kept suspect gives another route
   int unsigned                rounds_stale_fails;    // and that route is a failure
+
+  // Unused and held rounds
+  sr_sb_word_t                round_word[NumNetPorts];  // stable word given once the port is in use
+  logic [NumPorts-1:0]        round_unused;
+  longint                     rise_delay;
+  longint                     rise_at;
+  sr_port_t                   held_port_now;     // zero when no port is held
+  bit                         round_lone;
+  longint                     hold_cycles;
+  int unsigned                rounds_unused;
+  int unsigned                rounds_zero_differs;   // a zero word gives another next-hop route
+  int unsigned                rounds_held_pair;
+  int unsigned                rounds_held_lone;
+  int unsigned                rounds_left_other;
+  int unsigned                rounds_pref_moved;
+
+  // Cut rounds
+  typedef struct {
+    longint     queued;  // second cycle after the request that read the tail
+    sr_record_t record;
+  } cut_record_t;
+
+  Packet                      cut_packets[$];
+  Packet                      cut_waiter;
+  sr_port_t                   block_port;        // the allocator model grants nothing here
+  sr_port_t                   down_next;         // port that falls in the next cycle
+  cut_record_t                cut_due[$];
+  int unsigned                cut_waiting_peak;
+  longint                     guard_since;
+  sr_record_req_t             record_before;
+  logic                       record_ready_before;
+  int unsigned                rounds_cut;
+  int unsigned                rounds_guard;
+  int unsigned                rounds_guard_three;  // three records waited at once
+  int unsigned                rounds_guard_full;  // four records waited at once
+  int unsigned                cut_records_taken;
+  int unsigned                guard_stalls;       // cycles a VC holding an output VC was held back
+  int unsigned                guard_passed[5];    // switch requests past the guard by records waiting
+  int unsigned                guard_passed_queued;  // of them, with two waiting besides the one on offer
 
   // SENDER STATE
 
@@ -243,7 +290,31 @@ module tb_input_port
   endfunction
 
   function automatic bit held(sr_port_t port, logic [VcWidth-1:0] vc);
-    return ext_hold[port][vc] || own_hold[port][vc] >= 0;
+    return ext_hold[port][vc] || own_hold[port][vc] >= 0 || (held_port_now != '0 && port == held_port_now) ||
+           (block_port != '0 && port == block_port);
+  endfunction
+
+  // Cut records of tails that are surely in the queue in cycle at and not yet taken
+  function automatic int unsigned cut_waiting(longint at);
+    int unsigned count;
+    count = 0;
+    foreach (cut_due[i]) if (cut_due[i].queued <= at) count++;
+    return count;
+  endfunction
+
+  function automatic bit round_scenario();
+    return scenario == "reroute_suspect" || scenario == "unused_port" || scenario == "held_port" ||
+           scenario == "cut_queue";
+  endfunction
+
+  function automatic sr_sb_word_t random_neighbor_word();
+    sr_sb_word_t word;
+    word = '0;
+    word.epoch = sr_epoch_t'($urandom);
+    for (int s = 0; s < int'(2 * (NumDims - 1)); s++)
+      for (int b = 0; b < 4; b++) word.usable[s][b] = chance(85);
+    for (int n = 0; n < int'(NumNetPorts); n++) word.alive[n] = chance(90);
+    return word;
   endfunction
 
   function automatic sr_coords_t random_coords();
@@ -372,7 +443,8 @@ module tb_input_port
       f.vc = pkt.in_vc;
       f.head = (i == 0);
       f.tail = (i == int'(length) - 1);
-      f.poison = f.tail && chance(5);
+      f.poison = 1'b0;
+      if (f.tail) f.poison = chance(5);
       f.data = {$urandom, $urandom, $urandom, $urandom};
       f.data[23:0] = {pkt.id[15:0], 8'(i)};
       if (i == 0) f.data[HeaderWidth-1:0] = h;
@@ -404,6 +476,11 @@ module tb_input_port
     end else if (node[ref_port_dim(InPort)] == extent[ref_port_dim(InPort)]) begin
       node[ref_port_dim(InPort)] = extent[ref_port_dim(InPort)] - 1'b1;
     end
+    if (scenario == "cut_queue" || scenario == "held_port")
+      for (int d = 0; d < int'(NumDims); d++) begin
+        extent[d] = sr_coord_t'(urange(2, 3));
+        node[d] = sr_coord_t'(urange(1, extent[d] - 1));
+      end
     epoch = sr_epoch_t'($urandom);
     port_up[0] = 1'b1;
     for (int q = 1; q <= int'(NumNetPorts); q++) begin
@@ -467,7 +544,7 @@ module tb_input_port
         link_wait = urange(5, 40);
         flaps_left = 2;
       end
-      "reroute_suspect": begin
+      "reroute_suspect", "unused_port", "held_port", "cut_queue": begin
         packets_total = 120;
         send_pct = 100;
         max_length = urange(1, 6);
@@ -487,6 +564,11 @@ module tb_input_port
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
+    if (scenario == "cut_queue") begin
+      packets_total = 160;
+      max_length = 6;
+    end
+    if (scenario == "held_port") packets_total = 200;
     $display("%s: scenario %s send %0d%% credit delay %0d max length %0d VA %0d%% SA %0d%%",
              test_name, scenario, send_pct, credit_delay, max_length, va_pct, sa_pct);
   endfunction
@@ -556,7 +638,7 @@ module tb_input_port
     Packet pkt;
     int    pre;
 
-    if (scenario != "reroute_suspect" && generated < packets_total && unsent_packets() < 4) begin
+    if (!round_scenario() && generated < packets_total && unsent_packets() < 4) begin
       int want;
       want = -1;
       if (scenario == "queued" && chance(70)) want = int'(stall_vc);
@@ -747,6 +829,18 @@ module tb_input_port
     read_at[0] = cycle;
     flits_read++;
     last_progress = cycle;
+
+    // Tail of a cut round packet: its port falls before the tail is on the pins
+    if (round_kind == RoundCut && pkt.read == pkt.flits.size())
+      foreach (cut_packets[i]) if (cut_packets[i] == pkt) begin
+        cut_record_t due;
+        due.queued = cycle + 1;
+        due.record = '{kind: RecordCut, port: pkt.out_port, vc: pkt.out_vc, epoch: epoch_state.active,
+                       tag: pkt.header.tag, src: pkt.header.src, dst: pkt.header.dst};
+        cut_due.push_back(due);
+        down_next = pkt.out_port;
+      end
+
     if (pkt.read == pkt.flits.size()) begin
       while (vc_q[v].size() > 0 && vc_q[v][0] != pkt) begin
         check(vc_q[v][0].sink && vc_q[v][0].sent == vc_q[v][0].flits.size(),
@@ -864,7 +958,7 @@ module tb_input_port
 
     // A re-route moves the first VC request by an unstated number of cycles, so
     // the re-route rounds take every decode from the requests
-    if (scenario == "reroute_suspect") begin
+    if (round_scenario()) begin
       for (int v = 0; v < NumVcs; v++)
         foreach (vc_q[v][i]) if (!vc_q[v][i].sink && !vc_q[v][i].decoded && vc_q[v][i].first_va == cycle) begin
           vc_q[v][i].decoded = 1;
@@ -1137,6 +1231,63 @@ module tb_input_port
     end
   endtask
 
+  // CUT RECORD CHECKS
+
+  // Runs before the request checks, so a record taken in this cycle no longer counts
+  task automatic check_cut_records();
+    int unsigned waiting;
+    if (scenario != "cut_queue") return;
+    if (record_before.valid && !record_ready_before)
+      check(record_out == record_before, "record changed or withdrawn before it was taken");
+    if (record_out.valid) begin
+      int found;
+      found = -1;
+      foreach (cut_due[i]) if (found < 0 && cut_due[i].record == record_out.record) found = i;
+      check(found >= 0, $sformatf("record kind %0d port %0d vc %0d tag %h offered, but no tail of that packet was caught unsent",
+                                  record_out.record.kind, record_out.record.port, record_out.record.vc,
+                                  record_out.record.tag));
+      check(cut_due[found].queued <= cycle, $sformatf("cut record for tag %h offered before its tail was caught",
+                                                      record_out.record.tag));
+      if (record_ready_in) begin
+        cut_due.delete(found);
+        cut_records_taken++;
+      end
+    end
+    record_before = record_out;
+    record_ready_before = record_ready_in;
+    waiting = cut_waiting(cycle - 2);
+    if (waiting > cut_waiting_peak) cut_waiting_peak = waiting;
+  endtask
+
+  // While two cut records wait, no VC that holds an output VC asks for the switch, and
+  // a head that waits for an output VC keeps both its requests
+  task automatic check_cut_guard();
+    int unsigned waiting;
+    if (scenario != "cut_queue") return;
+    waiting = cut_waiting(cycle - 2);
+    if (waiting < 2) return;
+    for (int v = 0; v < NumVcs; v++) begin
+      Packet pkt;
+      if (sa_req[v].valid && !sa_req[v].spec) begin
+        guard_passed[(waiting > 4) ? 4 : waiting]++;
+        if (waiting - (record_out.valid ? 1 : 0) >= 2) guard_passed_queued++;
+      end
+      check_soft(!(sa_req[v].valid && !sa_req[v].spec), "switch request past the cut-record guard",
+                 $sformatf("%s: switch request from a VC holding an output VC while %0d cut records wait", vc_text(v),
+                           waiting));
+      pkt = active_packet(v);
+      if (pkt != null && pkt.sent > pkt.granted) guard_stalls++;
+    end
+    if (cut_waiter != null && block_port != '0 && cut_waiter.first_va >= 0 && cycle > cut_waiter.first_va &&
+        !cut_waiter.va_done) begin
+      check(va_req[cut_waiter.in_vc].valid, $sformatf("%s: waiting head dropped its VC request while cut records wait",
+                                                       vc_text(cut_waiter.in_vc)));
+      check(sa_req[cut_waiter.in_vc].valid && sa_req[cut_waiter.in_vc].spec,
+            $sformatf("%s: waiting head dropped its speculative switch request while cut records wait",
+                      vc_text(cut_waiter.in_vc)));
+    end
+  endtask
+
   // REQUEST CHECKS
 
   task automatic check_requests();
@@ -1157,6 +1308,13 @@ module tb_input_port
     step_decode();
     step_drops();
 
+    // A lone candidate on a held port is requested in every cycle until the hold ends
+    if (round_packet != null && round_kind == RoundHeld && round_lone && held_port_now != '0 &&
+        round_packet.first_va >= 0 && cycle > round_packet.first_va && !round_packet.va_done)
+      check(va_req[round_packet.in_vc].valid,
+            $sformatf("%s: packet %0d stopped requesting its only candidate, port %0d, while that port is held",
+                      vc_text(round_packet.in_vc), round_packet.id, held_port_now));
+
     for (int v = 0; v < NumVcs; v++) begin
       Packet pkt;
       string why;
@@ -1168,6 +1326,17 @@ module tb_input_port
         check_soft(!va_grant[v].valid, "VC request in grant cycle", $sformatf("%s: VC request still raised in the cycle its grant arrives", vc_text(v)));
         pkt = waiting_head(v, 1'b1, why);
         check(pkt != null, $sformatf("%s: VC request with no head at the front (%s)", vc_text(v), why));
+        if (pkt == round_packet && round_kind == RoundUnused)
+          check(rise_at >= 0 && cycle > rise_at,
+                $sformatf("%s: packet %0d raised a VC request while its candidate ports were not in use", vc_text(v),
+                          pkt.id));
+        if (pkt == round_packet && round_kind == RoundHeld && held_port_now != '0 && r.equal) begin
+          if (cycle == pkt.first_va && r.cand_port[r.pref] == held_port_now) rounds_pref_moved++;
+          if (cycle > pkt.first_va)
+            check(r.cand_port[r.pref] != held_port_now,
+                  $sformatf("%s: packet %0d still prefers held port %0d while its other candidate is free with a credit",
+                            vc_text(v), pkt.id, held_port_now));
+        end
         // Requests seen in the switch cycle were raised while labeling
         check(!(pkt.reroute && round_kind == RoundWait && (epoch_state.phase == EpochLabeling || cycle == switch_at)),
               $sformatf("%s: packet %0d raised a VC request while the router labeled and its every candidate port was down",
@@ -1316,13 +1485,124 @@ module tb_input_port
     sr_route_t   stale;
 
     base = generated;
-    round_kind = chance(50) ? RoundWait : RoundDecode;
+    case (scenario)
+      "unused_port": round_kind = RoundUnused;
+      "held_port": round_kind = RoundHeld;
+      "cut_queue": round_kind = RoundCut;
+      default: round_kind = chance(50) ? RoundWait : RoundDecode;
+    endcase
     random_own_word(own_usable, own_alive);
-    for (int attempt = 0; attempt < 40; attempt++) begin
+    round_lone = chance(35);
+
+    // One packet per input VC, each with one candidate on a port of its own
+    if (round_kind == RoundCut) begin
+      logic [NumPorts-1:0] taken_ports;
+      int                  order[$];
+      taken_ports = '0;
+      cut_packets.delete();
+      cut_waiter = null;
+      for (int v = 0; v < NumVcs; v++) order.push_back(v);
+      order.shuffle();
+      foreach (order[k]) begin
+        int unsigned packet_base;
+        packet_base = generated;
+        for (int attempt = 0; attempt < 200; attempt++) begin
+          sr_port_t q;
+          generated = packet_base;
+          pkt = new_packet(order[k]);
+          h = pkt.header;
+          q = h.route.cand_port[0];
+          if (int'(pkt.in_vc) != order[k] || h.route.sink || h.route.cand_valid != 2'b01) continue;
+          if (q == PortLocal || q == InPort || taken_ports[q] || pkt.flits.size() < 3) continue;
+          packet_base = generated;
+          taken_ports[q] = 1'b1;
+          h.epoch = epoch;
+          pkt.header = h;
+          pkt.flits[0].data[HeaderWidth-1:0] = h;
+          pkt.forward_epoch = epoch;
+          vc_q[pkt.in_vc].push_back(pkt);
+          if (k == 0) cut_waiter = pkt;
+          else cut_packets.push_back(pkt);
+          break;
+        end
+        generated = packet_base;
+      end
+      // Too few ports for a round here: take the packets back and draw again next cycle
+      if (cut_packets.size() < 2) begin
+        foreach (cut_packets[i]) void'(vc_q[cut_packets[i].in_vc].pop_back());
+        if (cut_waiter != null) void'(vc_q[cut_waiter.in_vc].pop_back());
+        cut_packets.delete();
+        cut_waiter = null;
+        generated = base;
+        return;
+      end
+      rounds_cut++;
+      round_packet = cut_packets[0];
+      block_port = (cut_waiter != null) ? cut_waiter.route.cand_port[0] : '0;
+      record_ready_in = 1'b0;
+      cut_waiting_peak = 0;
+      guard_since = -1;
+      return;
+    end
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      bit network_only;
       generated = base;
       pkt = new_packet(-1);
       h = pkt.header;
       if (h.route.sink || h.route.cand_valid == '0) continue;
+      network_only = 1;
+      for (int i = 0; i < 2; i++)
+        if (h.route.cand_valid[i] && (h.route.cand_port[i] == PortLocal || h.route.cand_port[i] == InPort))
+          network_only = 0;
+
+      if (round_kind == RoundUnused || round_kind == RoundHeld) begin
+        if (!network_only) continue;
+        h.epoch = epoch;
+        pkt.header = h;
+        pkt.flits[0].data[HeaderWidth-1:0] = h;
+        pkt.forward_epoch = epoch;
+        if (round_kind == RoundUnused) begin
+          // The re-route must give the carried route back, so every request
+          // before the ports come into use is one the head should not make
+          if (reroute_of(pkt, h.route.suspect, own_usable, own_alive) != h.route) continue;
+          rounds_unused++;
+          round_unused = '0;
+          for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) begin
+            sr_port_t    q = h.route.cand_port[i];
+            sr_sb_word_t zero_word;
+            round_unused[q] = 1'b1;
+            round_word[q-1] = random_neighbor_word();
+            port_up[q] = 1'b0;
+            neighbor_word[q-1] = '0;
+            zero_word = '0;
+            if (i == 0 && ref_route(NumDims, ref_step(node, q), extent, ref_reverse(q), 1'b0, h.dst, h.route.plane,
+                                    h.route.net, h.ordered, h.route.suspect, zero_word.usable, zero_word.alive,
+                                    int'(cand_out_vc(pkt, 0) & 2'b01))
+                != ref_route(NumDims, ref_step(node, q), extent, ref_reverse(q), 1'b0, h.dst, h.route.plane,
+                             h.route.net, h.ordered, h.route.suspect, round_word[q-1].usable,
+                             round_word[q-1].alive, int'(cand_out_vc(pkt, 0) & 2'b01)))
+              rounds_zero_differs++;
+          end
+          rise_delay = urange(1, 20);
+          rise_at = -1;
+        end else begin
+          int held_index;
+          if (round_lone && h.route.cand_valid != 2'b01) continue;
+          if (!round_lone && (h.route.cand_valid != 2'b11 || h.route.cand_port[0] == h.route.cand_port[1])) continue;
+          // Equal pairs are rarer, so most plain pairs are passed over
+          if (!round_lone && !h.route.equal && attempt < 150 && chance(70)) continue;
+          held_index = (!round_lone && h.route.equal) ? urange(0, 1) : 0;
+          held_port_now = h.route.cand_port[held_index];
+          ovc_free_in[held_port_now] = '0;
+          ovc_credit_in[held_port_now] = '0;
+          hold_cycles = urange(6, 25);
+          if (round_lone) rounds_held_lone++;
+          else rounds_held_pair++;
+        end
+        vc_q[pkt.in_vc].push_back(pkt);
+        round_packet = pkt;
+        return;
+      end
 
       if (round_kind == RoundWait) begin
         // Own word of the new epoch, with the candidate ports down
@@ -1377,6 +1657,39 @@ module tb_input_port
       return;
     end
 
+    // Unused round: the neighbors' labels become stable and the ports come into use
+    if (round_kind == RoundUnused && rise_at < 0 && round_packet.head_arrive >= 0 &&
+        cycle >= round_packet.head_arrive + rise_delay) begin
+      rise_at = cycle;
+      for (int q = 1; q <= int'(NumNetPorts); q++) if (round_unused[q]) begin
+        port_up[q] = 1'b1;
+        neighbor_word[q-1] = round_word[q-1];
+      end
+    end
+
+    // Cut round: a port falls in the cycle after its tail was read, and the records
+    // are taken from a dozen cycles after the guard rose
+    if (round_kind == RoundCut) begin
+      bit all_cut;
+      if (down_next != '0) port_up[down_next] = 1'b0;
+      down_next = '0;
+      if (guard_since < 0 && cut_waiting(cycle - 2) >= 2) guard_since = cycle;
+      all_cut = 1;
+      foreach (cut_packets[i]) if (cut_packets[i].read < cut_packets[i].flits.size()) all_cut = 0;
+      if (!record_ready_in && ((guard_since >= 0 && cycle >= guard_since + 12) || (all_cut && (cut_due.size() == 0 || cycle > 4 + cut_due[cut_due.size() - 1].queued)))) begin
+        record_ready_in = 1'b1;
+        block_port = '0;
+      end
+    end
+
+    // Held round: a lone candidate's records are all taken after a while
+    if (round_kind == RoundHeld && round_lone && held_port_now != '0 && round_packet.first_va >= 0 &&
+        cycle >= round_packet.first_va + hold_cycles) begin
+      ovc_free_in[held_port_now] = '1;
+      ovc_credit_in[held_port_now] = '1;
+      held_port_now = '0;
+    end
+
     // Labels stable: route with the new epoch's own word
     if (round_kind == RoundWait && epoch_state.phase == EpochLabeling && cycle >= switch_at &&
         round_packet.head_arrive >= 0 && cycle >= round_packet.head_arrive + 4) begin
@@ -1390,12 +1703,25 @@ module tb_input_port
       own_alive = next_alive;
     end
 
-    if (!drained()) return;
+    if (!drained() || cut_due.size() > 0) return;
     check_soft(drain == '0, "old-epoch head counted after its re-route",
                $sformatf("drain bits %b after packet %0d left", drain, round_packet.id));
     epoch = epoch_state.target;
     epoch_state = '{phase: EpochIdle, active: epoch, target: epoch, route: epoch};
     for (int q = 1; q <= int'(NumNetPorts); q++) port_up[q] = ref_port_exists(NumDims, node, extent, sr_port_t'(q));
+    if (round_kind == RoundHeld && !round_lone && round_packet.out_port != held_port_now) rounds_left_other++;
+    if (round_kind == RoundCut) begin
+      if (guard_since >= 0) rounds_guard++;
+      if (cut_waiting_peak >= 3) rounds_guard_three++;
+      if (cut_waiting_peak >= 4) rounds_guard_full++;
+      record_ready_in = 1'b1;
+      block_port = '0;
+      cut_packets.delete();
+      cut_waiter = null;
+    end
+    ovc_free_in = '1;
+    ovc_credit_in = '1;
+    held_port_now = '0;
     round_packet = null;
   endtask
 
@@ -1448,8 +1774,9 @@ module tb_input_port
       line = {line, $sformatf(" | vc%0d va %0d%s sa %0d%s%0d g %0d", v, va_req[v].valid, va_req[v].valid ?
               $sformatf("(%0d,%0d)", va_req[v].cand_port[0], va_req[v].cand_port[1]) : "", sa_req[v].valid,
               sa_req[v].spec ? "s" : "n", sa_req[v].port, va_grant[v].valid)};
-    line = {line, $sformatf(" | st %0d vc%0d p%0d | cr %0d vc%0d init %b", st_grant.valid, st_grant.vc, st_grant.port,
-                            credit_out.valid, credit_out.vc, credit_out.init)};
+    line = {line, $sformatf(" | st %0d vc%0d p%0d | cr %0d vc%0d init %b | rec %0d p%0d rdy %0d | up %b", st_grant.valid,
+                            st_grant.vc, st_grant.port, credit_out.valid, credit_out.vc, credit_out.init, record_out.valid,
+                            record_out.record.port, record_ready_in, port_up)};
     $display("%s", line);
   endtask
 
@@ -1478,6 +1805,30 @@ module tb_input_port
     rounds_decode = 0;
     rounds_stale_differs = 0;
     rounds_stale_fails = 0;
+    rounds_unused = 0;
+    rounds_zero_differs = 0;
+    rounds_held_pair = 0;
+    rounds_held_lone = 0;
+    rounds_left_other = 0;
+    rounds_pref_moved = 0;
+    rise_at = -1;
+    held_port_now = '0;
+    block_port = '0;
+    down_next = '0;
+    record_before = '0;
+    record_ready_before = 1'b1;
+    rounds_cut = 0;
+    rounds_guard = 0;
+    rounds_guard_three = 0;
+    rounds_guard_full = 0;
+    cut_records_taken = 0;
+    guard_stalls = 0;
+    guard_passed = '{default: 0};
+    guard_passed_queued = 0;
+    cut_waiting_peak = 0;
+    ovc_free_in = '1;
+    ovc_credit_in = '1;
+    record_ready_in = 1'b1;
     up_since = -1;
     link_up = (link_wait == 0);
     va_grant = '0;
@@ -1503,7 +1854,7 @@ module tb_input_port
         end
       end
 
-      if (scenario == "reroute_suspect" && rst_ni && link_up) step_round();
+      if (round_scenario() && rst_ni && link_up) step_round();
       drive_inputs();
       link_hist.push_back(link_up);
       #1;
@@ -1511,7 +1862,9 @@ module tb_input_port
       check_credits();
       classify_head();
       check_read();
+      check_cut_records();
       check_requests();
+      check_cut_guard();
       decide_grants();
       begin
         bit over;
@@ -1568,12 +1921,28 @@ module tb_input_port
                    test_name, heads_undecided, heads_behind_sink);
           if (scenario == "full") check(peak_fill >= int'(Cfg.BufDepth) - 4, "the buffer was never nearly full");
           check(flits_read > 0, "no flit was forwarded");
-          if (scenario != "reroute_suspect") check(heads_predicted > 0, "the decode order model predicted no head");
-          else begin
+          if (!round_scenario()) check(heads_predicted > 0, "the decode order model predicted no head");
+          else if (scenario == "reroute_suspect") begin
             $display("%s: %0d heads re-routed after a wait, %0d at decode, %0d where a kept suspect changes the route, %0d where it fails",
                      test_name, rounds_wait, rounds_decode, rounds_stale_differs, rounds_stale_fails);
             check(rounds_wait >= 40 && rounds_decode >= 40 && rounds_stale_differs >= 60 && rounds_stale_fails >= 10,
                   "too few re-route rounds of each kind");
+          end else if (scenario == "cut_queue") begin
+            $display("%s: %0d cut rounds, %0d reached the guard, %0d with three and %0d with four records waiting, %0d cut records taken, %0d VC cycles held back by the guard",
+                     test_name, rounds_cut, rounds_guard, rounds_guard_three, rounds_guard_full, cut_records_taken,
+                     guard_stalls);
+            $display("%s: switch requests past the guard with 2, 3 and 4 records waiting: %0d, %0d, %0d, %0d of them with two waiting besides the one on offer",
+                     test_name, guard_passed[2], guard_passed[3], guard_passed[4], guard_passed_queued);
+            check(rounds_cut >= 30 && rounds_guard >= 20 && guard_stalls > 0, "too few cut rounds that reached the guard");
+          end else if (scenario == "unused_port") begin
+            $display("%s: %0d heads decoded with every candidate port out of use, %0d where the zero word gives another next-hop route",
+                     test_name, rounds_unused, rounds_zero_differs);
+            check(rounds_unused >= 100 && rounds_zero_differs >= 50, "too few unused rounds where the word matters");
+          end else begin
+            $display("%s: %0d heads with a held and a free candidate, %0d left on the free one, %0d equal heads moved off a held preference, %0d lone heads on a held port",
+                     test_name, rounds_held_pair, rounds_left_other, rounds_pref_moved, rounds_held_lone);
+            // Equal heads arrive mostly on the last plane's ports, so an x port sees few
+            check(rounds_held_pair >= 40 && rounds_held_lone >= 20 && rounds_pref_moved >= 1, "too few held rounds of each kind");
           end
           if (scenario == "sink") check(flits_sunk > 0, "no flit was sunk");
           if (scenario == "timing") check(bypass_heads > 20, "too few heads found their VC empty");
