@@ -96,7 +96,7 @@ The ``reroute_suspect``, ``unused_port``, ``held_port`` and ``cut_queue`` scenar
 
 - Unused rounds. A port out of use has ``port_up_i`` low and a zero lookahead word. Its stable word has random masks. In 84 of the 120 rounds of ``ip3d_x_unused_port_seed1`` and 94 of the 120 of ``ip3d_y_unused_port_seed2`` the zero word gives another next-hop route than the stable word, so a head forwarded with the route computed at its decode would fail the route check in those rounds.
 - Held rounds. A held port has ``ovc_free_i`` and ``ovc_credit_i`` low with ``port_up_i`` high, and the allocator model grants no VC on it. The speculative request of a head whose preferred output VC is held is not checked at the port. The allocator bench takes the rule that a speculative request needs a free VC with a credit as the allocators' own (such a request does not compete), and the signals between the units are not specified.
-- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack.
+- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack, and a record on offer counts as waiting until it is taken.
 
 Output port testbench
 =====================
