@@ -1725,28 +1725,77 @@ module tb_label_mesh
       merging = 0;
     endtask
 
-    // A seam router of the losing part loses its own links as the seam rises, so its only live
-    // neighbor is far. It still ends its rounds and runs its stepping epoch.
+    // Far by the join order of the specification, with its serial comparison
+    function bit far_word(sr_epoch_t word_epoch, sr_epoch_state_t state);
+      int unsigned ahead;
+      int unsigned past_target;
+      bit          beats;
+      ahead = (int'(word_epoch) - int'(state.active)) & 15;
+      past_target = (int'(word_epoch) - int'(state.target)) & 15;
+      beats = ref_epoch_newer(word_epoch, state.target) || (past_target == 8 && word_epoch[3]);
+      return beats && ahead >= 8;
+    endfunction
+
+    // A seam router of the losing part loses its other links as the seam rises, so it labels
+    // with a far word on its only live port. It must still run the epoch it labels, which is
+    // not always active + 1, because the first word across the seam can be newer and started.
     task run_all_far();
       int unsigned guard;
       int unsigned r;
-      sr_epoch_t   step_epoch;
+      int unsigned seam;
+      bit          only_far;
+      sr_epoch_t   labeled;
+      sr_epoch_t   far_epoch;
+      sr_epoch_t   expected;
       longint      at;
       split_apart(9);
       r = join_seam[0];
-      step_epoch = epoch_state[r].active + 1'b1;
+      seam = 1;
       merging = 1;
       at = cycle + 5;
-      foreach (join_seam[i]) schedule_link(at, join_seam[i], 1, 1, 0);
-      for (int unsigned p = 2; p <= NumNetPorts; p++)
-        if (has_port(r, p)) schedule_link(at, r, p, 0, 0);
+      foreach (join_seam[i]) schedule_link(at, join_seam[i], seam, 1, 0);
+      for (int unsigned p = 1; p <= NumNetPorts; p++)
+        if (p != seam && has_port(r, p)) schedule_link(at, r, p, 0, 0);
+
+      // Labeling with only a far word
       guard = 0;
-      while (!(epoch_state[r].active == step_epoch && epoch_state[r].phase != EpochLabeling)) begin
+      forever begin
         step();
         guard++;
-        if (guard > RunBound) fail($sformatf("%s, with only a far neighbor, never ran epoch %0d", node_text(r), step_epoch));
+        only_far = epoch_state[r].phase != EpochIdle && cycle > at && end_up[r][seam-1] && rx_fresh[r][seam-1] &&
+                   far_word(rx_word[r][seam-1].epoch, epoch_state[r]);
+        for (int unsigned p = 1; p <= NumNetPorts; p++)
+          if (p != seam && has_port(r, p) && end_up[r][p-1]) only_far = 0;
+        if (only_far) break;
+        if (guard > RunBound) fail($sformatf("%s never labeled with only a far neighbor", node_text(r)));
       end
-      $display("%s: %s ran epoch %0d with only a far neighbor at cycle %0d", test_name, node_text(r), step_epoch, cycle);
+      labeled = epoch_state[r].target;
+      $display("%s: %s labels epoch %0d over active %0d, its only live neighbor advertises far epoch %0d at cycle %0d",
+               test_name, node_text(r), labeled, epoch_state[r].active, rx_word[r][seam-1].epoch, cycle);
+
+      // Run of the labeled epoch
+      guard = 0;
+      while (!(epoch_state[r].phase == EpochIdle && epoch_state[r].active == labeled)) begin
+        step();
+        guard++;
+        check_soft(epoch_state[r].target == labeled, "far neighbor only",
+                   $sformatf("%s: target moved from %0d to %0d before the run", node_text(r), labeled, epoch_state[r].target));
+        if (guard > RunBound) fail($sformatf("%s, with only a far neighbor, never ran epoch %0d", node_text(r), labeled));
+      end
+      $display("%s: %s ran epoch %0d with only a far neighbor at cycle %0d", test_name, node_text(r), labeled, cycle);
+
+      // Next start, the far epoch when it is newer and a step otherwise
+      guard = 0;
+      while (!(started[r] === 1'b1)) begin
+        far_epoch = rx_word[r][seam-1].epoch;
+        step();
+        guard++;
+        if (guard > RunBound) fail($sformatf("%s started nothing after running epoch %0d", node_text(r), labeled));
+      end
+      expected = ref_epoch_newer(far_epoch, labeled) ? far_epoch : sr_epoch_t'(labeled + 1'b1);
+      check(epoch_state[r].target == expected,
+            $sformatf("%s started epoch %0d after running %0d with far word %0d, not %0d", node_text(r),
+                      epoch_state[r].target, labeled, far_epoch, expected));
       settle("a seam router whose only live neighbor is far", RunBound);
       merging = 0;
     endtask
