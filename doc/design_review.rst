@@ -413,7 +413,7 @@ The join rule of Joining parts (J1 and J2) and the close of H6 were given, after
      - A router whose every live neighbor is far has no rule for the end of a round, and the model checks rounds only when a word arrives, so the router never ends one.
      - minor
      - Such a router ends a round every cycle, in the specification (Sideband, Joining parts) and the model. The RTL already left far ports out of the round.
-     - Message model join run above, where (0,0,0) keeps only the far seam link: no error. A copy without the rule fails with "labels after the join differ from the PN fixpoint". ``label_3d_all_far`` fails: router (1,0,0) never runs the stepping epoch its check expects, not yet explained, and it is a known issue.
+     - Message model join run above, where (0,0,0) keeps only the far seam link: no error. A copy without the rule fails with "labels after the join differ from the PN fixpoint". ``label_3d_small_all_far`` and ``label_3d_all_far`` (label bench): a seam router keeps only its seam link and must run the epoch it labels while that link's last word is far, then start the far epoch or step toward it. The test first expected the run of ``active + 1`` and failed. That check was wrong. The first word across the seam is the winning part's idle epoch, seven ahead, which the router starts (Sideband, Epoch phases), so it labels that epoch with a far word on its only live port and runs it. The RTL already did so.
    * - K5
      - A trigger moves the winning part's epoch past the wrap during a join, so the losing part's epoch wins after it has run it with the seam neighbor counted as safe. The stepping labels are then not always replaced by a later labeling.
      - minor
