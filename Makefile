@@ -7,7 +7,7 @@ BUILD     := $(CURDIR)/build
 RTL_F     := rtl/sr_router.f
 BUILDS    := 3d 4d
 TESTS     ?=
-COVERAGE  ?= 0
+COVERAGE  ?= 1
 
 export TMPDIR := /tmp
 
@@ -28,7 +28,8 @@ lint:
 
 # SIMULATION
 
-# COVERAGE=1 builds every testbench with line and user coverage and keeps each test's data
+# Every testbench is built with line and user coverage and each test keeps its data, so the
+# coverage target needs no second run. COVERAGE=0 builds without.
 test:
 	SR_COVERAGE=$(COVERAGE) SR_BUILD_DIR=$(BUILD) $(PYTHON) dv/run_tests.py $(TESTS)
 
@@ -47,7 +48,7 @@ elab:
 
 # COVERAGE
 
-# Report over the data of the last make test COVERAGE=1, without running the tests again
+# Report over the data of the last make test, without running the tests again
 coverage:
 	SR_BUILD_DIR=$(BUILD) $(PYTHON) dv/coverage_report.py $(TESTS)
 
