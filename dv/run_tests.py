@@ -19,6 +19,7 @@ BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 COVERAGE = os.environ.get("SR_COVERAGE") == "1"
 DEFAULT_TIMEOUT = 900
+DURATIONS = os.path.join(ROOT, "dv", "tests", "durations.txt")
 
 
 def read_table(pattern):
@@ -191,17 +192,32 @@ def cycles_of(test):
     return 0
 
 
-def last_durations():
-    """Wall times of the last run in this build folder, used to start the longest tests first."""
+def read_durations(path):
     table = {}
-    path = os.path.join(BUILD, "reports", "durations.txt")
     if os.path.exists(path):
         with open(path) as handle:
             for line in handle:
-                words = line.split()
+                words = line.split("#", 1)[0].split()
                 if len(words) == 2:
                     table[words[0]] = float(words[1])
     return table
+
+
+def last_durations():
+    """Wall times of the last run in this build folder, else of the committed table, used to
+    start the longest builds and tests first. Build times are keyed build:<name>."""
+    table = read_durations(DURATIONS)
+    table.update(read_durations(os.path.join(BUILD, "reports", "durations.txt")))
+    return table
+
+
+def save_durations(durations):
+    with open(DURATIONS, "w") as handle:
+        handle.write("# Wall seconds of each build and test, written by dv/run_tests.py --save-durations\n"
+                     "# from a whole-suite run. The runner starts the longest first from these when its\n"
+                     "# build folder holds no run of its own.\n")
+        for name, seconds in sorted(durations.items()):
+            handle.write(f"{name} {seconds:.0f}\n")
 
 
 def main():
@@ -210,6 +226,8 @@ def main():
     parser.add_argument("patterns", nargs="*", help="test name patterns")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("SR_JOBS", cores)),
                         help="tests at once, and the cores the builds share (default: all cores)")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="also write this run's wall times to dv/tests/durations.txt")
     options = parser.parse_args()
 
     builds = parse_builds()
@@ -225,13 +243,13 @@ def main():
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "reports"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "coverage"), exist_ok=True)
-    if COVERAGE:
-        for name in {t["name"] for t in tests}:
-            stale = os.path.join(BUILD, "coverage", f"{name}.dat")
-            if os.path.exists(stale):
-                os.remove(stale)
+    # Data of an earlier run would pass for this run's in the report, so it goes in every run
+    for name in {t["name"] for t in tests}:
+        stale = os.path.join(BUILD, "coverage", f"{name}.dat")
+        if os.path.exists(stale):
+            os.remove(stale)
 
-    # Longest first: the last run's wall times where known, else mesh tests by cycle budget
+    # Longest first by the last run's wall times, else mesh tests by cycle budget
     durations = last_durations()
 
     def weight(test):
@@ -239,10 +257,19 @@ def main():
         return (durations.get(test["name"], -1.0), hierarchical, cycles_of(test))
 
     tests.sort(key=weight, reverse=True)
+
+    # A build whose own time and longest test end last starts first
+    finish = {}
+    for test in tests:
+        build = test["build"]
+        length = durations.get(f"build:{build}", 0.0) + max(durations.get(test["name"], 0.0), 0.0)
+        finish[build] = max(finish.get(build, 0.0), length)
     needed = []
     for test in tests:
         if test["build"] not in needed:
             needed.append(test["build"])
+    if all(f"build:{name}" in durations for name in needed):
+        needed.sort(key=lambda name: finish[name], reverse=True)
 
     # Tests start as soon as their own build is done, so unit tests run while the mesh builds
     jobs = max(1, options.jobs)
@@ -265,6 +292,8 @@ def main():
                 if len(result) == 5:
                     name, ok, log, seconds, cpu = result
                     cpu_total += cpu
+                    if ok:
+                        seconds_of[f"build:{name}"] = seconds
                     print(f"build {name}: {'ok' if ok else 'FAILED, see ' + log} "
                           f"{seconds:.0f}s, {cpu:.0f}s CPU", flush=True)
                     for test in tests:
@@ -295,6 +324,8 @@ def main():
     with open(os.path.join(BUILD, "reports", "durations.txt"), "w") as handle:
         for name, seconds in sorted(durations.items()):
             handle.write(f"{name} {seconds:.1f}\n")
+    if options.save_durations:
+        save_durations(durations)
     with open(os.path.join(BUILD, "reports", "measures.txt"), "w") as handle:
         handle.write("\n".join(measures) + "\n")
     measures.sort()
