@@ -7,6 +7,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import last_durations, parse_builds, parse_tests  # noqa: E402
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
@@ -56,6 +59,24 @@ def run(row):
     return ident, "survived", "test passed"
 
 
+def longest_first(rows):
+    """Order rows by the last known time of their test's build and run, so that the rows
+    on the mesh and label benches do not form the tail."""
+    builds = parse_builds()
+    tests = {t["name"]: t for t in parse_tests(builds)}
+    durations = last_durations()
+
+    def cost(row):
+        test = tests.get(row["test"])
+        if test is None:
+            return (0.0, False)
+        build = test["build"]
+        seconds = durations.get(f"build:{build}", 0.0) + max(durations.get(test["name"], 0.0), 0.0)
+        return (seconds, "--hierarchical" in builds[build]["args"])
+
+    return sorted(rows, key=cost, reverse=True)
+
+
 def main():
     with open(TABLE) as handle:
         lines = [line.rstrip("\n").split("\t") for line in handle]
@@ -67,12 +88,13 @@ def main():
     for ident in sorted(waived):
         if any(r["id"] == ident for r in selected):
             print(f"{ident} waived: {waived[ident]}")
-    selected = [r for r in selected if r["id"] not in waived]
+    selected = longest_first([r for r in selected if r["id"] not in waived])
     os.makedirs(WORK, exist_ok=True)
     killed = equivalent = survived = broken = 0
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for ident, status, reason in pool.map(run, selected):
+        results = sorted(pool.map(run, selected))
+        for ident, status, reason in results:
             print(f"{ident} {status}: {reason}")
             if status == "killed":
                 killed += 1
