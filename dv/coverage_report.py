@@ -194,19 +194,25 @@ def check_data(data, patterns):
     found = {os.path.basename(path)[:-len(".dat")]: path for path in data}
     for name in sorted(set(found) - set(tests)):
         problems.append(f"coverage data of {name}, which is not a selected test")
+    # A test that stops on a failure writes no data. For a known issue the figures are taken
+    # without it, which can only lower them, and the report names it.
+    failed = []
     for name in tests:
         if name not in found:
-            note = "" if test_passed(name) or not os.path.exists(os.path.join(BUILD, "logs", f"{name}.log")) \
-                else ", which failed"
+            ran = os.path.exists(os.path.join(BUILD, "logs", f"{name}.log"))
+            if ran and known[name] and not test_passed(name):
+                failed.append(name)
+                continue
+            note = "" if test_passed(name) or not ran else ", which failed"
             problems.append(f"no coverage data from {name}{note}")
 
-    sources = glob.glob(os.path.join(ROOT, "rtl", "*.sv")) + glob.glob(os.path.join(ROOT, "rtl", "*.f"))
+    sources = (glob.glob(os.path.join(ROOT, "rtl", "*.sv")) + glob.glob(os.path.join(ROOT, "rtl", "*.f"))
+               + glob.glob(os.path.join(ROOT, "dv", "cover", "*.sv")))
     newest = max(os.path.getmtime(path) for path in sources)
     for name, path in sorted(found.items()):
         if os.path.getmtime(path) < newest:
-            problems.append(f"coverage data of {name} is older than rtl/")
+            problems.append(f"coverage data of {name} is older than rtl/ or dv/cover/")
 
-    failed = []
     for name in sorted(found):
         if name in tests and not test_passed(name):
             if known[name]:
@@ -369,7 +375,7 @@ def main():
 
     print(f"{len(data)} coverage files merged")
     if failed:
-        print("merged data of known-issue tests that did not pass: " + " ".join(failed))
+        print("known-issue tests that did not pass, merged where they left data: " + " ".join(failed))
     for problem in problems:
         print(f"ERROR {problem}")
 
