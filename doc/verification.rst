@@ -397,16 +397,18 @@ proof                    engine          result                                 
 Coverage
 ========
 
-Coverage comes from the same runs as the tests. ``make test COVERAGE=1`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so CI runs the suite once. A plain ``make test`` builds without coverage and without the bind modules.
+Coverage comes from the same runs as the tests. ``make test`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so CI runs the suite once and the report gates the run. ``make test COVERAGE=0`` builds without coverage and without the bind modules, and the runner removes the data files of the tests it runs in either case, so a later report cannot take an older run's data.
 
 The report fails on any of the following:
 
 - a line of a data file or of the ``lcov`` output of ``verilator_coverage`` that it cannot parse,
-- a selected test that left no data file, including a test that stopped on a failure, because such a test writes no data,
-- a test that failed and is not a known issue, and data older than ``rtl/``,
+- a selected test that left no data file, unless it is a known issue that failed in this run,
+- a test that failed and is not a known issue, and data older than ``rtl/`` or ``dv/cover``,
 - an RTL file with procedural blocks but no data,
 - a file of ``rtl/`` below 90% of its lines or below 90% of its branches,
 - a cover point of its list that is missing from the data or was never hit, and a point of a ``dv/cover`` module that the list does not name.
+
+A test that stops on a failure writes no data. A known-issue test that failed is therefore left out of the figures, which can only lower them, and the report names it.
 
 The figures count what Verilator counts:
 
@@ -445,7 +447,7 @@ A route step is classified from the ports of the route computation (the route of
 
 The mesh points are counted from the mesh's own pins. Packets are followed by the id that the NI models place above the header, and a node counts as failed in the cycle its last link falls. A cycle in which more than half of the routers lose their links is a reset, not a node fault.
 
-The admission outcomes of the local input (admitted, re-selected, fallback) are not in this RTL yet. The report lists them as ``sr_cover_admission`` points, and they fail the report as missing until that bind module is written.
+Packet admission is not part of this version, so the admission outcomes of the local input (admitted, re-selected, fallback) have no cover points and are not counted.
 
 Measured figures
 ----------------
@@ -585,5 +587,4 @@ Not yet done
 ============
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
-- Coverage is not run in CI.
 - The layout (``make pnr``) is not set up.
