@@ -508,9 +508,11 @@ The local-port arm of ``can_request`` in ``sr_vc_alloc.sv`` line 37 and ``sr_sw_
 CI time
 -------
 
-CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test COVERAGE=1`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built, takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it), starts the longest tests first from the wall times of the last run in the build folder, or with the mesh tests first in a fresh clone, and prints the wall time and CPU seconds of every build and test and of the run.
+CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built and takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it). It prints the wall time and CPU seconds of every build and test and of the run.
 
-The cycle counts in ``dv/tests/*.list`` are watchdog budgets and do not set the length of a scenario, so no test was shortened. The CI wall time of this schedule was not measured, and neither was the cost of the coverage build on the mesh tests. The estimate for two cores is the CPU seconds of the whole run, which the runner now prints, divided by two, and it has not been made yet.
+Builds and tests start longest first. The runner takes the wall times of the last run in its build folder, and in a fresh clone those of ``dv/tests/durations.txt``, which ``run_tests.py --save-durations`` writes from a whole-suite run. A build starts earlier the later its own time plus its longest test would end. Without either table the mesh tests go first, by cycle budget. ``run_mutants.py`` orders its rows the same way, by the build and run time of each row's test, so that the rows on the mesh and label benches start first instead of forming the tail.
+
+The cycle counts in ``dv/tests/*.list`` are watchdog budgets and do not set the length of a scenario, so no test is shortened through them. The length of a throughput sweep (warm-up and window per load) is fixed in ``tb_mesh.sv``, and a shorter window needs a change there and a before and after run of one seed.
 
 Mutants
 =======

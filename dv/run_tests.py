@@ -249,12 +249,14 @@ def main():
         if os.path.exists(stale):
             os.remove(stale)
 
-    # Longest first by the last run's wall times, else mesh tests by cycle budget
+    # Longest first by the last run's wall times. A test missing from the table goes ahead of
+    # those in it, the mesh tests first by cycle budget.
     durations = last_durations()
+    unknown = float("inf")
 
     def weight(test):
         hierarchical = "--hierarchical" in builds[test["build"]]["args"]
-        return (durations.get(test["name"], -1.0), hierarchical, cycles_of(test))
+        return (durations.get(test["name"], unknown), hierarchical, cycles_of(test))
 
     tests.sort(key=weight, reverse=True)
 
@@ -262,14 +264,13 @@ def main():
     finish = {}
     for test in tests:
         build = test["build"]
-        length = durations.get(f"build:{build}", 0.0) + max(durations.get(test["name"], 0.0), 0.0)
+        length = durations.get(f"build:{build}", unknown) + durations.get(test["name"], unknown)
         finish[build] = max(finish.get(build, 0.0), length)
     needed = []
     for test in tests:
         if test["build"] not in needed:
             needed.append(test["build"])
-    if all(f"build:{name}" in durations for name in needed):
-        needed.sort(key=lambda name: finish[name], reverse=True)
+    needed.sort(key=lambda name: finish[name], reverse=True)
 
     # Tests start as soon as their own build is done, so unit tests run while the mesh builds
     jobs = max(1, options.jobs)

@@ -71,7 +71,8 @@ def longest_first(rows):
         if test is None:
             return (0.0, False)
         build = test["build"]
-        seconds = durations.get(f"build:{build}", 0.0) + max(durations.get(test["name"], 0.0), 0.0)
+        unknown = float("inf")
+        seconds = durations.get(f"build:{build}", unknown) + durations.get(test["name"], unknown)
         return (seconds, "--hierarchical" in builds[build]["args"])
 
     return sorted(rows, key=cost, reverse=True)
