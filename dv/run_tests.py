@@ -281,11 +281,19 @@ def main():
     seconds_of = {}
     cpu_total = 0.0
     started = time.time()
+    # Tests whose build is done wait in one queue, and a free job takes the longest of them,
+    # so a mesh test is not held behind the unit tests of a build that finished earlier
+    ready = []
+    running = 0
     with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
         pending = {build_pool.submit(build_one, name, builds[name], per_build_jobs)
                    for name in needed}
-        while pending:
+        while pending or ready:
+            while ready and running < jobs:
+                ready.sort(key=weight)
+                pending.add(test_pool.submit(run_one, ready.pop()))
+                running += 1
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -301,11 +309,12 @@ def main():
                         if test["build"] != name:
                             continue
                         if ok:
-                            pending.add(test_pool.submit(run_one, test))
+                            ready.append(test)
                         else:
                             print(f"FAIL  {test['name']}: build {name} failed", flush=True)
                             failed += 1
                     continue
+                running -= 1
                 test, ok, reason, seconds, cpu, found = result
                 cpu_total += cpu
                 seconds_of[test["name"]] = seconds
