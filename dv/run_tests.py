@@ -211,11 +211,25 @@ def last_durations():
     return table
 
 
+def log_durations(path):
+    """Wall times from the printed lines of a runner's log, for a run that did not end."""
+    table = {}
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            build = re.match(r"build (\S+): ok (\d+)s,", line)
+            test = re.match(r"(?:PASS|KNOWN|FAIL) +(\S+?):? .*?(\d+)s(?:,|$)", line.rstrip())
+            if build:
+                table[f"build:{build.group(1)}"] = float(build.group(2))
+            elif test and "build " not in line:
+                table[test.group(1)] = float(test.group(2))
+    return table
+
+
 def save_durations(durations):
     with open(DURATIONS, "w") as handle:
-        handle.write("# Wall seconds of each build and test, written by dv/run_tests.py --save-durations\n"
-                     "# from a whole-suite run. The runner starts the longest first from these when its\n"
-                     "# build folder holds no run of its own.\n")
+        handle.write("# Wall seconds of builds and tests, written by dv/run_tests.py --save-durations.\n"
+                     "# The runner starts the longest first from these when its build folder holds\n"
+                     "# no run of its own, and a build or test missing here before all of them.\n")
         for name, seconds in sorted(durations.items()):
             handle.write(f"{name} {seconds:.0f}\n")
 
@@ -228,7 +242,17 @@ def main():
                         help="tests at once, and the cores the builds share (default: all cores)")
     parser.add_argument("--save-durations", action="store_true",
                         help="also write this run's wall times to dv/tests/durations.txt")
+    parser.add_argument("--durations-from", metavar="LOG",
+                        help="write dv/tests/durations.txt from the lines of a runner's log and run nothing")
     options = parser.parse_args()
+    if options.durations_from:
+        table = log_durations(options.durations_from)
+        if not table:
+            print(f"no build or test times in {options.durations_from}")
+            return 1
+        save_durations(table)
+        print(f"{len(table)} wall times written to {os.path.relpath(DURATIONS, ROOT)}")
+        return 0
 
     builds = parse_builds()
     tests = parse_tests(builds)
