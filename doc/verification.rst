@@ -510,7 +510,7 @@ CI time
 
 CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built and takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it). It prints the wall time and CPU seconds of every build and test and of the run.
 
-Builds and tests start longest first. The runner takes the wall times of the last run in its build folder, and in a fresh clone those of ``dv/tests/durations.txt``, which ``run_tests.py --save-durations`` writes from a whole-suite run. A build starts earlier the later its own time plus its longest test would end. Without either table the mesh tests go first, by cycle budget. ``run_mutants.py`` orders its rows the same way, by the build and run time of each row's test, so that the rows on the mesh and label benches start first instead of forming the tail.
+Builds and tests start longest first. The mesh tests go ahead of the others, and within each group the runner orders by the wall times of the last run in its build folder, else by those of ``dv/tests/durations.txt``, else by cycle budget. ``run_tests.py --save-durations`` writes that table after a run, and ``--durations-from`` writes it from the log of a run that did not end. A build starts earlier the later its own time plus its longest test would end, and a free test job takes the longest test whose build is done, whichever build finished first. ``run_mutants.py`` orders its rows the same way, by the build and run time of each row's test, so that the rows on the mesh and label benches start first instead of forming the tail.
 
 The cycle counts in ``dv/tests/*.list`` are watchdog budgets and do not set the length of a scenario, so no test is shortened through them. The length of a throughput sweep (warm-up and window per load) is fixed in ``tb_mesh.sv``, and a shorter window needs a change there and a before and after run of one seed.
 

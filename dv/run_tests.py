@@ -227,9 +227,9 @@ def log_durations(path):
 
 def save_durations(durations):
     with open(DURATIONS, "w") as handle:
-        handle.write("# Wall seconds of builds and tests, written by dv/run_tests.py --save-durations.\n"
-                     "# The runner starts the longest first from these when its build folder holds\n"
-                     "# no run of its own, and a build or test missing here before all of them.\n")
+        handle.write("# Wall seconds of builds and tests, written by dv/run_tests.py --save-durations\n"
+                     "# or --durations-from. The runner starts the longest first from these when its\n"
+                     "# build folder holds no run of its own.\n")
         for name, seconds in sorted(durations.items()):
             handle.write(f"{name} {seconds:.0f}\n")
 
@@ -273,14 +273,13 @@ def main():
         if os.path.exists(stale):
             os.remove(stale)
 
-    # Longest first by the last run's wall times. A test missing from the table goes ahead of
-    # those in it, the mesh tests first by cycle budget.
+    # Mesh tests first, then longest first by the last run's wall times, and by cycle budget
+    # where no time is known
     durations = last_durations()
-    unknown = float("inf")
 
     def weight(test):
         hierarchical = "--hierarchical" in builds[test["build"]]["args"]
-        return (durations.get(test["name"], unknown), hierarchical, cycles_of(test))
+        return (hierarchical, durations.get(test["name"], 0.0), cycles_of(test))
 
     tests.sort(key=weight, reverse=True)
 
@@ -288,8 +287,9 @@ def main():
     finish = {}
     for test in tests:
         build = test["build"]
-        length = durations.get(f"build:{build}", unknown) + durations.get(test["name"], unknown)
-        finish[build] = max(finish.get(build, 0.0), length)
+        hierarchical = "--hierarchical" in builds[build]["args"]
+        length = durations.get(f"build:{build}", 0.0) + durations.get(test["name"], 0.0)
+        finish[build] = max(finish.get(build, (hierarchical, 0.0)), (hierarchical, length))
     needed = []
     for test in tests:
         if test["build"] not in needed:

@@ -69,11 +69,10 @@ def longest_first(rows):
     def cost(row):
         test = tests.get(row["test"])
         if test is None:
-            return (0.0, False)
+            return (False, 0.0)
         build = test["build"]
-        unknown = float("inf")
-        seconds = durations.get(f"build:{build}", unknown) + durations.get(test["name"], unknown)
-        return (seconds, "--hierarchical" in builds[build]["args"])
+        seconds = durations.get(f"build:{build}", 0.0) + durations.get(test["name"], 0.0)
+        return ("--hierarchical" in builds[build]["args"], seconds)
 
     return sorted(rows, key=cost, reverse=True)
 
