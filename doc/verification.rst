@@ -452,7 +452,20 @@ Packet admission is not part of this version, so the admission outcomes of the l
 Measured figures
 ----------------
 
-The whole list has not yet been run under coverage, so there is no whole-suite figure. A run of the whole list in one build folder (``SR_COVERAGE=1 python3 dv/run_tests.py --jobs 3``) was started on a machine shared with other builds at a load average of 50 to 78 on 8 cores, and was stopped after 60 minutes, in the mesh builds. The figures below are from an earlier run of the unit and label tests only, on commit ``ceb66e7``, with the report of that time, which checked only the totals.
+The whole list has not yet been run under coverage, so there is no whole-suite figure and the gate has not passed. A whole-list run with the coverage build (``SR_COVERAGE=1 python3 dv/run_tests.py`` with ``SR_JOBS=3``, which is ``make test`` with three jobs) was started on commit ``60a44a0`` on 8 cores shared with layout and other builds, at a load average of 20 to 43. It was stopped after 110 minutes. By then the ``label3d`` bench had built (2,402 s wall, 522 s CPU) and its 21 tests had ended (19 passed, and the two known issues failed as listed in the README), in 427 CPU seconds. The ``mesh3d`` and ``mesh4d`` builds had not finished, because one compile unit of each coverage-built router block (``Vsr_router_3d_vm_classes_Slow_0.cpp``) had used 25 CPU minutes and was still compiling. ``make coverage TESTS="label_3d_*"`` over those 19 data files gives the figures below for the four files that bench contains. The two tests of ``label3d_r3`` that the pattern also selects had not run.
+
+=======================  ============  ========  ==========  ========
+file                     lines         %         branches    %
+=======================  ============  ========  ==========  ========
+``sr_arbiter.sv``        31 of 33      93.9%     3 of 6      50.0%
+``sr_fifo.sv``           14 of 14      100.0%    7 of 8      87.5%
+``sr_label_engine.sv``   301 of 301    100.0%    90 of 90    100.0%
+``sr_reconfig.sv``       146 of 146    100.0%    44 of 46    95.7%
+=======================  ============  ========  ==========  ========
+
+In that run every phase and phase change point of ``sr_cover_reconfig`` was hit, and so was ``KindEpochChange``. ``DrainingToLabeling`` was hit once, by one test, so the fallback from draining to labeling (lines 192 and 193 of the present ``sr_reconfig.sv``) is reached. The other record kinds come from the router's ports, which the label bench does not drive. The line numbers in the table of uncovered code below refer to the RTL of that earlier run.
+
+The figures below are from an earlier run of the unit and label tests only, on commit ``ceb66e7``, with the report of that time, which checked only the totals.
 
 =======================  ============  ========  ==========  ========
 file                     lines         %         branches    %
