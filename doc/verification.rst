@@ -452,7 +452,7 @@ Packet admission is not part of this version, so the admission outcomes of the l
 Measured figures
 ----------------
 
-The whole list has not yet been run under coverage, so there is no whole-suite figure and the gate has not passed. A whole-list run with the coverage build (``SR_COVERAGE=1 python3 dv/run_tests.py`` with ``SR_JOBS=3``, which is ``make test`` with three jobs) was started on commit ``60a44a0`` on 8 cores shared with layout and other builds, at a load average of 20 to 43. It was stopped after 110 minutes. By then the ``label3d`` bench had built (2,402 s wall, 522 s CPU) and its 21 tests had ended (19 passed, and the two known issues failed as listed in the README), in 427 CPU seconds. The ``mesh3d`` and ``mesh4d`` builds had not finished, because one compile unit of each coverage-built router block (``Vsr_router_3d_vm_classes_Slow_0.cpp``) had used 25 CPU minutes and was still compiling. ``make coverage TESTS="label_3d_*"`` over those 19 data files gives the figures below for the four files that bench contains. The two tests of ``label3d_r3`` that the pattern also selects had not run.
+The whole list has not yet been run under coverage, so there is no whole-suite figure and the gate has not passed. A whole-list run with the coverage build (``SR_COVERAGE=1 python3 dv/run_tests.py`` with ``SR_JOBS=3``, which is ``make test`` with three jobs) was started on commit ``60a44a0`` on 8 cores shared with layout and other builds, at a load average of 20 to 43. It was stopped after 127 minutes. By then the ``label3d`` bench had built (2,402 s wall, 522 s CPU) and its 21 tests had ended (19 passed, and the two known issues failed as listed in the README), in 427 CPU seconds. The ``mesh3d`` and ``mesh4d`` builds had not finished, because one compile unit of each coverage-built router block (``Vsr_router_3d_vm_classes_Slow_0.cpp``) had used 25 CPU minutes and was still compiling. ``make coverage TESTS="label_3d_*"`` over those 19 data files gives the figures below for the four files that bench contains. The two tests of ``label3d_r3`` that the pattern also selects had not run.
 
 =======================  ============  ========  ==========  ========
 file                     lines         %         branches    %
