@@ -479,16 +479,18 @@ The run took 1,305 s of wall time and 615 CPU seconds, at a load average near 30
 Coverage
 ========
 
-Coverage comes from the same runs as the tests. ``make test COVERAGE=1`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so CI runs the suite once. A plain ``make test`` builds without coverage and without the bind modules.
+Coverage comes from the same runs as the tests. ``make test`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so CI runs the suite once and the report gates the run. ``make test COVERAGE=0`` builds without coverage and without the bind modules, and the runner removes the data files of the tests it runs in either case, so a later report cannot take an older run's data.
 
 The report fails on any of the following:
 
 - a line of a data file or of the ``lcov`` output of ``verilator_coverage`` that it cannot parse,
-- a selected test that left no data file, including a test that stopped on a failure, because such a test writes no data,
-- a test that failed and is not a known issue, and data older than ``rtl/``,
+- a selected test that left no data file, unless it is a known issue that failed in this run,
+- a test that failed and is not a known issue, and data older than ``rtl/`` or ``dv/cover``,
 - an RTL file with procedural blocks but no data,
 - a file of ``rtl/`` below 90% of its lines or below 90% of its branches,
 - a cover point of its list that is missing from the data or was never hit, and a point of a ``dv/cover`` module that the list does not name.
+
+A test that stops on a failure writes no data. A known-issue test that failed is therefore left out of the figures, which can only lower them, and the report names it.
 
 The figures count what Verilator counts:
 
@@ -527,12 +529,25 @@ A route step is classified from the ports of the route computation (the route of
 
 The mesh points are counted from the mesh's own pins. Packets are followed by the id that the NI models place above the header, and a node counts as failed in the cycle its last link falls. A cycle in which more than half of the routers lose their links is a reset, not a node fault.
 
-The admission outcomes of the local input (admitted, re-selected, fallback) are not in this RTL yet. The report lists them as ``sr_cover_admission`` points, and they fail the report as missing until that bind module is written.
+Packet admission is not part of this version, so the admission outcomes of the local input (admitted, re-selected, fallback) have no cover points and are not counted.
 
 Measured figures
 ----------------
 
-The whole list has not yet been run under coverage, so there is no whole-suite figure. A run of the whole list in one build folder (``SR_COVERAGE=1 python3 dv/run_tests.py --jobs 3``) was started on a machine shared with other builds at a load average of 50 to 78 on 8 cores, and was stopped after 60 minutes, in the mesh builds. The figures below are from an earlier run of the unit and label tests only, on commit ``ceb66e7``, with the report of that time, which checked only the totals.
+The whole list has not yet been run under coverage, so there is no whole-suite figure and the gate has not passed. A whole-list run with the coverage build (``SR_COVERAGE=1 python3 dv/run_tests.py`` with ``SR_JOBS=3``, which is ``make test`` with three jobs) was started on commit ``60a44a0`` on 8 cores shared with layout and other builds, at a load average of 20 to 43. It was stopped after 127 minutes. By then the ``label3d`` bench had built (2,402 s wall, 522 s CPU) and its 21 tests had ended (19 passed, and the two known issues failed as listed in the README), in 427 CPU seconds. The ``mesh3d`` and ``mesh4d`` builds had not finished, because one compile unit of each coverage-built router block (``Vsr_router_3d_vm_classes_Slow_0.cpp``) had used 25 CPU minutes and was still compiling. ``make coverage TESTS="label_3d_*"`` over those 19 data files gives the figures below for the four files that bench contains. The two tests of ``label3d_r3`` that the pattern also selects had not run.
+
+=======================  ============  ========  ==========  ========
+file                     lines         %         branches    %
+=======================  ============  ========  ==========  ========
+``sr_arbiter.sv``        31 of 33      93.9%     3 of 6      50.0%
+``sr_fifo.sv``           14 of 14      100.0%    7 of 8      87.5%
+``sr_label_engine.sv``   301 of 301    100.0%    90 of 90    100.0%
+``sr_reconfig.sv``       146 of 146    100.0%    44 of 46    95.7%
+=======================  ============  ========  ==========  ========
+
+In that run every phase and phase change point of ``sr_cover_reconfig`` was hit, and so was ``KindEpochChange``. ``DrainingToLabeling`` was hit once, by one test, so the fallback from draining to labeling (lines 192 and 193 of the present ``sr_reconfig.sv``) is reached. The other record kinds come from the router's ports, which the label bench does not drive. The line numbers in the table of uncovered code below refer to the RTL of that earlier run.
+
+The figures below are from an earlier run of the unit and label tests only, on commit ``ceb66e7``, with the report of that time, which checked only the totals.
 
 =======================  ============  ========  ==========  ========
 file                     lines         %         branches    %
@@ -588,9 +603,11 @@ The local-port arm of ``can_request`` in ``sr_vc_alloc.sv`` line 37 and ``sr_sw_
 CI time
 -------
 
-CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test COVERAGE=1`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built, takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it), starts the longest tests first from the wall times of the last run in the build folder, or with the mesh tests first in a fresh clone, and prints the wall time and CPU seconds of every build and test and of the run.
+CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built and takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it). It prints the wall time and CPU seconds of every build and test and of the run.
 
-The cycle counts in ``dv/tests/*.list`` are watchdog budgets and do not set the length of a scenario, so no test was shortened. The CI wall time of this schedule was not measured, and neither was the cost of the coverage build on the mesh tests. The estimate for two cores is the CPU seconds of the whole run, which the runner now prints, divided by two, and it has not been made yet.
+Builds and tests start longest first. The mesh tests go ahead of the others, and within each group the runner orders by the wall times of the last run in its build folder, else by those of ``dv/tests/durations.txt``, else by cycle budget. ``run_tests.py --save-durations`` writes that table after a run, and ``--durations-from`` writes it from the log of a run that did not end. A build starts earlier the later its own time plus its longest test would end, and a free test job takes the longest test whose build is done, whichever build finished first. ``run_mutants.py`` orders its rows the same way, by the build and run time of each row's test, so that the rows on the mesh and label benches start first instead of forming the tail.
+
+The cycle counts in ``dv/tests/*.list`` are watchdog budgets and do not set the length of a scenario, so no test is shortened through them. The length of a throughput sweep (warm-up and window per load) is fixed in ``tb_mesh.sv``, and a shorter window needs a change there and a before and after run of one seed.
 
 Mutants
 =======
@@ -667,5 +684,4 @@ Not yet done
 ============
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
-- Coverage is not run in CI.
 - The layout (``make pnr``) is not set up.

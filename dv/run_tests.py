@@ -19,6 +19,7 @@ BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 COVERAGE = os.environ.get("SR_COVERAGE") == "1"
 DEFAULT_TIMEOUT = 900
+DURATIONS = os.path.join(ROOT, "dv", "tests", "durations.txt")
 
 
 def read_table(pattern):
@@ -191,17 +192,46 @@ def cycles_of(test):
     return 0
 
 
-def last_durations():
-    """Wall times of the last run in this build folder, used to start the longest tests first."""
+def read_durations(path):
     table = {}
-    path = os.path.join(BUILD, "reports", "durations.txt")
     if os.path.exists(path):
         with open(path) as handle:
             for line in handle:
-                words = line.split()
+                words = line.split("#", 1)[0].split()
                 if len(words) == 2:
                     table[words[0]] = float(words[1])
     return table
+
+
+def last_durations():
+    """Wall times of the last run in this build folder, else of the committed table, used to
+    start the longest builds and tests first. Build times are keyed build:<name>."""
+    table = read_durations(DURATIONS)
+    table.update(read_durations(os.path.join(BUILD, "reports", "durations.txt")))
+    return table
+
+
+def log_durations(path):
+    """Wall times from the printed lines of a runner's log, for a run that did not end."""
+    table = {}
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            build = re.match(r"build (\S+): ok (\d+)s,", line)
+            test = re.match(r"(?:PASS|KNOWN|FAIL) +(\S+?):? .*?(\d+)s(?:,|$)", line.rstrip())
+            if build:
+                table[f"build:{build.group(1)}"] = float(build.group(2))
+            elif test and "build " not in line:
+                table[test.group(1)] = float(test.group(2))
+    return table
+
+
+def save_durations(durations):
+    with open(DURATIONS, "w") as handle:
+        handle.write("# Wall seconds of builds and tests, written by dv/run_tests.py --save-durations\n"
+                     "# or --durations-from. The runner starts the longest first from these when its\n"
+                     "# build folder holds no run of its own.\n")
+        for name, seconds in sorted(durations.items()):
+            handle.write(f"{name} {seconds:.0f}\n")
 
 
 def main():
@@ -210,7 +240,19 @@ def main():
     parser.add_argument("patterns", nargs="*", help="test name patterns")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("SR_JOBS", cores)),
                         help="tests at once, and the cores the builds share (default: all cores)")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="also write this run's wall times to dv/tests/durations.txt")
+    parser.add_argument("--durations-from", metavar="LOG",
+                        help="write dv/tests/durations.txt from the lines of a runner's log and run nothing")
     options = parser.parse_args()
+    if options.durations_from:
+        table = log_durations(options.durations_from)
+        if not table:
+            print(f"no build or test times in {options.durations_from}")
+            return 1
+        save_durations(table)
+        print(f"{len(table)} wall times written to {os.path.relpath(DURATIONS, ROOT)}")
+        return 0
 
     builds = parse_builds()
     tests = parse_tests(builds)
@@ -225,24 +267,34 @@ def main():
     os.makedirs(os.path.join(BUILD, "logs"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "reports"), exist_ok=True)
     os.makedirs(os.path.join(BUILD, "coverage"), exist_ok=True)
-    if COVERAGE:
-        for name in {t["name"] for t in tests}:
-            stale = os.path.join(BUILD, "coverage", f"{name}.dat")
-            if os.path.exists(stale):
-                os.remove(stale)
+    # Data of an earlier run would pass for this run's in the report, so it goes in every run
+    for name in {t["name"] for t in tests}:
+        stale = os.path.join(BUILD, "coverage", f"{name}.dat")
+        if os.path.exists(stale):
+            os.remove(stale)
 
-    # Longest first: the last run's wall times where known, else mesh tests by cycle budget
+    # Mesh tests first, then longest first by the last run's wall times, and by cycle budget
+    # where no time is known
     durations = last_durations()
 
     def weight(test):
         hierarchical = "--hierarchical" in builds[test["build"]]["args"]
-        return (durations.get(test["name"], -1.0), hierarchical, cycles_of(test))
+        return (hierarchical, durations.get(test["name"], 0.0), cycles_of(test))
 
     tests.sort(key=weight, reverse=True)
+
+    # A build whose own time and longest test end last starts first
+    finish = {}
+    for test in tests:
+        build = test["build"]
+        hierarchical = "--hierarchical" in builds[build]["args"]
+        length = durations.get(f"build:{build}", 0.0) + durations.get(test["name"], 0.0)
+        finish[build] = max(finish.get(build, (hierarchical, 0.0)), (hierarchical, length))
     needed = []
     for test in tests:
         if test["build"] not in needed:
             needed.append(test["build"])
+    needed.sort(key=lambda name: finish[name], reverse=True)
 
     # Tests start as soon as their own build is done, so unit tests run while the mesh builds
     jobs = max(1, options.jobs)
@@ -253,11 +305,19 @@ def main():
     seconds_of = {}
     cpu_total = 0.0
     started = time.time()
+    # Tests whose build is done wait in one queue, and a free job takes the longest of them,
+    # so a mesh test is not held behind the unit tests of a build that finished earlier
+    ready = []
+    running = 0
     with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(jobs) as test_pool:
         pending = {build_pool.submit(build_one, name, builds[name], per_build_jobs)
                    for name in needed}
-        while pending:
+        while pending or ready:
+            while ready and running < jobs:
+                ready.sort(key=weight)
+                pending.add(test_pool.submit(run_one, ready.pop()))
+                running += 1
             done, pending = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -265,17 +325,20 @@ def main():
                 if len(result) == 5:
                     name, ok, log, seconds, cpu = result
                     cpu_total += cpu
+                    if ok:
+                        seconds_of[f"build:{name}"] = seconds
                     print(f"build {name}: {'ok' if ok else 'FAILED, see ' + log} "
                           f"{seconds:.0f}s, {cpu:.0f}s CPU", flush=True)
                     for test in tests:
                         if test["build"] != name:
                             continue
                         if ok:
-                            pending.add(test_pool.submit(run_one, test))
+                            ready.append(test)
                         else:
                             print(f"FAIL  {test['name']}: build {name} failed", flush=True)
                             failed += 1
                     continue
+                running -= 1
                 test, ok, reason, seconds, cpu, found = result
                 cpu_total += cpu
                 seconds_of[test["name"]] = seconds
@@ -295,6 +358,8 @@ def main():
     with open(os.path.join(BUILD, "reports", "durations.txt"), "w") as handle:
         for name, seconds in sorted(durations.items()):
             handle.write(f"{name} {seconds:.1f}\n")
+    if options.save_durations:
+        save_durations(durations)
     with open(os.path.join(BUILD, "reports", "measures.txt"), "w") as handle:
         handle.write("\n".join(measures) + "\n")
     measures.sort()
