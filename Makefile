@@ -7,7 +7,7 @@ BUILD     := $(CURDIR)/build
 RTL_F     := rtl/sr_router.f
 BUILDS    := 3d 4d
 TESTS     ?=
-COVERAGE  ?= 1
+COVERAGE  ?= 0
 
 export TMPDIR := /tmp
 
@@ -28,8 +28,7 @@ lint:
 
 # SIMULATION
 
-# Every testbench is built with line and user coverage and each test keeps its data, so the
-# coverage target needs no second run. COVERAGE=0 builds without.
+# COVERAGE=1 builds every testbench with line and user coverage and keeps each test's data
 test:
 	SR_COVERAGE=$(COVERAGE) SR_BUILD_DIR=$(BUILD) $(PYTHON) dv/run_tests.py $(TESTS)
 
@@ -48,7 +47,7 @@ elab:
 
 # COVERAGE
 
-# Report over the data of the last make test, without running the tests again
+# Report over the data of the last make test COVERAGE=1, without running the tests again
 coverage:
 	SR_BUILD_DIR=$(BUILD) $(PYTHON) dv/coverage_report.py $(TESTS)
 

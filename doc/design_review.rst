@@ -235,7 +235,7 @@ A single-flit packet now stays in its VC until the cycle that confirms its send,
      - Three output ports fall a few cycles apart while one input port has tails of six packets caught unsent. Its four-entry queue of cut records fills before the controller serves it.
      - minor
      - While two or more cut records wait in the queue, the port's VCs that hold an output VC make no switch request. A tail is queued two cycles after its request and the port reads one flit per cycle, so the queue always has room and no record is lost. The stall ends after at most four of the port's records are taken (review row H5).
-     - Assertions on every input port in every test that has one (the queue never overflows, and only heads request while the guard is up). ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2`` and ``ip4d_w_cut_queue_seed3`` (input port bench) catch the tails of up to three packets unsent, each on its own output port, while the controller takes no record, so two or three cut records wait. In ``ip3d_x_cut_queue_seed1`` and ``ip3d_y_cut_queue_seed2`` every one of the 120 cut records of each test was offered with its fields and none was lost, and at most three waited at once. A VC that holds an output VC still requested the switch 30 and 13 times while two records waited, counting the one on offer, and never while two waited behind it. The port therefore appears to count only the records behind the one on offer, against the text above. The tests are listed as known issues until the text or the RTL is changed.
+     - Assertions on every input port in every test that has one (the queue never overflows, and only heads request while the guard is up). ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2`` and ``ip4d_w_cut_queue_seed3`` (input port bench) catch the tails of up to three packets unsent, each on its own output port, while the controller takes no record, so two or three cut records wait. In ``ip3d_x_cut_queue_seed1`` and ``ip3d_y_cut_queue_seed2`` every one of the 120 cut records of each test was offered with its fields and none was lost, and at most three waited at once. A VC that holds an output VC still requested the switch 30 and 13 times while two records waited, counting the one on offer, and never while two waited behind it. The port counts only the records behind the one on offer, whose four places are the queue, which keeps the arithmetic above. Fault records now says so, and the bench counts the same way. With that count the scenario never has a worm to hold back while the guard is up, so the tests fail their own reach check and stay known issues until the scenario is extended.
    * - E13
      - The end of the hold is given as about 22 times the number of record sources, which a test cannot check because epoch-change records and the rotation rule are not counted.
      - minor

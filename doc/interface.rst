@@ -548,7 +548,7 @@ kind              pushed by                 ``port`` and ``vc``         ``src``,
 
 ``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
 
-Each input VC keeps at most one packet record (routing failure or cut) and one truncation record, and the input port queues up to four cut records of tails caught unsent. The port offers them one at a time, the queued cut records first, then truncations, then the lowest VC, and holds each until the controller takes it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
+Each input VC keeps at most one packet record (routing failure or cut) and one truncation record, and the input port queues up to four cut records of tails caught unsent. The port offers them one at a time, the queued cut records first, then truncations, then the lowest VC, and holds each until the controller takes it. A record on offer has left its queue, so the four places of the cut-record queue, and the count of records that wait in it below, do not include it. A VC whose packet record still waits decodes no further head, and the other VCs go on.
 
 Several output ports that fall within a few cycles can catch more unsent tails of one input port than the queue holds. So while two or more cut records of tails wait in the queue, no VC of the port that holds an output VC requests the switch. Heads that wait for an output VC still make their requests, the speculative switch request included. A tail caught unsent is queued in the second cycle after the request that read it, and the port reads at most one flit per cycle. Between a request made with at most one record waiting and the queueing of its own tail, at most two other tails are queued, so the queue always has room and no record is lost. The stall ends at the latest when four more records of the port have been taken, because a record of another kind can be on offer when the tails are queued.
 

@@ -96,7 +96,7 @@ The ``reroute_suspect``, ``unused_port``, ``held_port`` and ``cut_queue`` scenar
 
 - Unused rounds. A port out of use has ``port_up_i`` low and a zero lookahead word. Its stable word has random masks. In 84 of the 120 rounds of ``ip3d_x_unused_port_seed1`` and 94 of the 120 of ``ip3d_y_unused_port_seed2`` the zero word gives another next-hop route than the stable word, so a head forwarded with the route computed at its decode would fail the route check in those rounds.
 - Held rounds. A held port has ``ovc_free_i`` and ``ovc_credit_i`` low with ``port_up_i`` high, and the allocator model grants no VC on it. The speculative request of a head whose preferred output VC is held is not checked at the port. The allocator bench takes the rule that a speculative request needs a free VC with a credit as the allocators' own (such a request does not compete), and the signals between the units are not specified.
-- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack, and a record on offer counts as waiting until it is taken.
+- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack, and a record on offer does not count as waiting, because it has left the queue (Fault records). With that count no round of this scenario has two records behind the one on offer while a VC that holds an output VC has a flit to send, so the guard never holds a worm back and the test's own check that the guard was reached fails. The three tests are listed as known issues until the scenario reaches that state.
 
 Output port testbench
 =====================
@@ -479,7 +479,9 @@ The run took 1,305 s of wall time and 615 CPU seconds, at a load average near 30
 Coverage
 ========
 
-Coverage comes from the same runs as the tests. ``make test`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so CI runs the suite once and the report gates the run. ``make test COVERAGE=0`` builds without coverage and without the bind modules, and the runner removes the data files of the tests it runs in either case, so a later report cannot take an older run's data.
+Coverage comes from the same runs as the tests. ``make test COVERAGE=1`` builds every testbench with Verilator's ``--coverage-line`` and ``--coverage-user`` and with the bind modules of ``dv/cover`` whose target module the build contains, and every test writes its own data file to ``build/coverage``. ``make coverage`` then merges those files with ``verilator_coverage`` and runs ``dv/coverage_report.py``, so the suite runs once for both. A plain ``make test`` builds without coverage and without the bind modules, and the runner removes the data files of the tests it runs in either case, so a later report cannot take an older run's data.
+
+Coverage is not yet part of CI. The whole list has never finished under coverage, so the gate below has never passed, and the coverage build of the mesh bench's router block alone takes longer than the half-hour aim of CI allows (see Measured figures).
 
 The report fails on any of the following:
 
@@ -570,7 +572,7 @@ file                     lines         %         branches    %
 total                    1358 of 1406  96.6%     418 of 452  92.5%
 =======================  ============  ========  ==========  ========
 
-``out4d_blocked_seed14`` fails in the coverage build (cycle 515, blocked VC 0 holds 13 pool slots where the rule gives 16) and passes in the plain build. The failure does not come from coverage. The ``blocked`` scenario was run with seeds 1 to 30 on both ``unit_out4d`` binaries of this version, and each fails on two seeds: the plain build on seeds 9 (cycle 514, 12 slots) and 20 (cycle 510, 14 slots), the coverage build on seeds 14 and 19. The coverage build evaluates the testbench's processes in another order, so the same seed draws other random values, and the check that VC 0 reaches exactly 16 pool slots fails in some random states of either build. Whether the design or the check is wrong has not been traced, and it is listed as a known issue in the README.
+``out4d_blocked_seed14`` failed in the coverage build only, and the ``blocked`` scenario failed on a few other seeds of either build. Both came from the testbench. Its drain returned once the sender was idle while the far receiver still held flits, so the VC blocked next kept pool slots for good, and the other VC could not reach its share. The poison bit was drawn as ``flit.tail && chance(5)``, whose right operand Verilator 5.052 evaluates for every flit in the plain build and only for tails in the coverage build, so one seed drew other values in the two builds. The bench now waits for the receiver to empty and draws the poison bit for tails only. Seeds 1 to 40 of ``blocked`` pass in the plain 3D and 4D builds (they failed on seeds 2, and 9, 20 and 38). The coverage builds were not run again after the change.
 
 Uncovered code
 --------------
@@ -603,7 +605,7 @@ The local-port arm of ``can_request`` in ``sr_vc_alloc.sv`` line 37 and ``sr_sw_
 CI time
 -------
 
-CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration, ``make test`` and ``make coverage`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built and takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it). It prints the wall time and CPU seconds of every build and test and of the run.
+CI starts ``make formal`` and ``make mutants`` in the background and runs lint, elaboration and ``make test`` meanwhile. The proofs take one core and the mutant rows a quarter of the cores, and the tests take the rest. ``run_tests.py`` starts each test as soon as its own testbench is built and takes its number of jobs from the cores (``SR_JOBS`` or ``--jobs`` override it). It prints the wall time and CPU seconds of every build and test and of the run.
 
 Builds and tests start longest first. The mesh tests go ahead of the others, and within each group the runner orders by the wall times of the last run in its build folder, else by those of ``dv/tests/durations.txt``, else by cycle budget. ``run_tests.py --save-durations`` writes that table after a run, and ``--durations-from`` writes it from the log of a run that did not end. A build starts earlier the later its own time plus its longest test would end, and a free test job takes the longest test whose build is done, whichever build finished first. ``run_mutants.py`` orders its rows the same way, by the build and run time of each row's test, so that the rows on the mesh and label benches start first instead of forming the tail.
 

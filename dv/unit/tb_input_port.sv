@@ -1259,18 +1259,25 @@ module tb_input_port
     if (waiting > cut_waiting_peak) cut_waiting_peak = waiting;
   endtask
 
-  // While two cut records wait, no VC that holds an output VC asks for the switch, and
-  // a head that waits for an output VC keeps both its requests
+  // The cut record on offer has left the queue and is not counted
+  function automatic int unsigned cut_offered();
+    if (!record_out.valid || record_ready_in) return 0;
+    foreach (cut_due[i]) if (cut_due[i].record == record_out.record && cut_due[i].queued <= cycle - 2) return 1;
+    return 0;
+  endfunction
+
+  // While two cut records wait in the queue, no VC that holds an output VC asks for the
+  // switch, and a head that waits for an output VC keeps both its requests
   task automatic check_cut_guard();
     int unsigned waiting;
     if (scenario != "cut_queue") return;
-    waiting = cut_waiting(cycle - 2);
+    waiting = cut_waiting(cycle - 2) - cut_offered();
     if (waiting < 2) return;
     for (int v = 0; v < NumVcs; v++) begin
       Packet pkt;
       if (sa_req[v].valid && !sa_req[v].spec) begin
         guard_passed[(waiting > 4) ? 4 : waiting]++;
-        if (waiting - (record_out.valid ? 1 : 0) >= 2) guard_passed_queued++;
+        guard_passed_queued++;
       end
       check_soft(!(sa_req[v].valid && !sa_req[v].spec), "switch request past the cut-record guard",
                  $sformatf("%s: switch request from a VC holding an output VC while %0d cut records wait", vc_text(v),

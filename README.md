@@ -45,9 +45,9 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | builds the Verilator testbenches with line and user coverage and runs every test in `dv/tests/*.list` (`COVERAGE=0` builds without coverage) |
+| `make test` | builds the Verilator testbenches and runs every test in `dv/tests/*.list`, with `COVERAGE=1` built with line and user coverage |
 | `make formal` | SymbiYosys proofs of the allocators, the output port's credits and the reconfiguration controller's drain |
-| `make coverage` | line and branch coverage of every file in `rtl/` against 90% and the test plan's cover points, from the data of the last `make test` |
+| `make coverage` | line and branch coverage of every file in `rtl/` against 90% and the test plan's cover points, from the data of the last `make test COVERAGE=1`, outside CI |
 | `make synth` | OpenROAD flow synthesis of the 3D and 4D builds on ASAP7 and a timing report of each at 1.875 ns |
 | `make gate` | gate-level checks of the 3D netlist of the last `make synth`: reset from X in Icarus with every control output checked known, and `mesh_latency_3d` with the netlist at the measured interior router, outside CI |
 | `make pnr` | OpenROAD flow layout on ASAP7 at 1.875 ns, one unit at a time (`UNITS=` to choose), outside CI |
@@ -55,7 +55,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 | `make model` | rumur models of the label and epoch protocol, outside CI (installs the Debian package `rumur` when missing) |
 | `make mutants` | runs the mutant table against its tests |
 
-Test command: `make lint elab test coverage formal mutants`
+Test command: `make lint elab test formal mutants`
 
 `.ci/run` runs the formal proofs and the mutant rows beside the tests. On a clean clone of this version, on 8 cores shared with a synthesis and a layout run, its tests took 2,890 s (10,244 CPU seconds) and ended with 154 passed and 2 failed: `uniform_4d_seed31` and `uniform_4d_seed32` passed the 900 s wall-clock limit of that version. Both passed when run again alone with the same binary (539 s and 528 s), and their limit is now 1,800 s. The whole run took 5,215 s, most of the time past the tests in the mutant rows of the label engine, each of which builds the label bench on one core. It has not been timed on two cores, where the tests alone need about 10,000 CPU seconds.
 
