@@ -318,9 +318,10 @@ Each network port carries ``sr_sideband_t`` in each direction with no flow contr
 
 - when the word changes, and when the link comes up,
 - every ``RefreshPeriod`` cycles,
-- in every cycle in which the last word from that port has the router's own advertised epoch and a stability count below the diameter, because that neighbor is labeling the epoch and needs a fresh word for each round.
+- in every cycle in which the last word from that port has the router's own advertised epoch and a stability count below the diameter, because that neighbor is labeling the epoch and needs a fresh word for each round,
+- when the port's ``toward`` bit differs from the one in the last word sent on that port.
 
-A router sends nothing while it has no epoch (see After reset), and nothing in the cycle it starts an epoch or in the two cycles after, while its shadow labels are refilled. A refresh that falls in those cycles is sent in the first cycle after them.
+A router sends nothing while it has no epoch (see After reset), and nothing in the cycle it starts an epoch or in the two cycles after, while its shadow labels are refilled. A refresh or a change of ``toward`` that falls in those cycles is sent in the first cycle after them. A word on ``sideband_o`` in cycle ``t + 1`` describes the sender in cycle ``t``, the cycle in which it was built.
 
 ``sr_sb_word_t``, from its low bit:
 
@@ -334,8 +335,18 @@ field          bits    meaning
 ``stability``  53:48   stability count
 ``removal``    54      the sender is being removed
 ``settled``    60:55   one more than the hops out to which every router is known to run the sender's epoch
-``reserved``   63:61   zero
+``toward``     61      the sender's output port on this link is in use
+``reserved``   63:62   zero
 =============  ======  ==============================================================================
+
+Every field but ``toward`` is the same in the words a router sends on all its ports. In the word sent on port ``q``, ``toward`` is set while output port ``q`` is in use, that is while any of these holds:
+
+- an output VC of port ``q`` is held by a packet,
+- the output register of port ``q`` holds a flit,
+- a tail was sent on port ``q`` in one of the ``LinkLatency + LinkSkew`` cycles before this one (a filled history slot, see Link down at the sender),
+- port ``q`` holds unconfirmed records that the controller has not yet taken.
+
+Only node removal reads ``toward``. A change of ``toward`` alone starts no epoch and clears no stability count, and the route computation ignores the bit.
 
 Labels follow the PN fault model of the planar adaptive fault-tolerant routing paper, Section 3, formed separately in each subnetwork. A neighbor counts as faulty when its link is down, when it advertises removal, or when the fault map override names it. Mesh edges are not faults. Every fault-free node starts safe in every subnetwork. A node becomes unsafe in a plus subnetwork when its ld- and hd+ neighbors, or its ld+ and hd+ neighbors, are both faulty or unsafe in that subnetwork, and likewise in a minus subnetwork with hd-. The rule is applied until nothing changes.
 
@@ -516,9 +527,39 @@ The poisoned tail is read through the switch like any flit of its VC, and return
 Node removal
 ------------
 
-Setting the removal command (``REMOVAL`` bit 0) makes the router advertise ``removal`` in its word and starts an epoch. Its neighbors then count it as faulty. Its local input takes no new head (a packet already started completes), and it keeps forwarding everything it holds. The removal is complete, and ``REMOVAL`` bit 1 and the ``REMOVED`` interrupt status bit are set, once the router runs an epoch started after the command, every live neighbor's word shows that epoch or a newer one as run (``settled`` at least 1), and since then no input VC has held a flit and no output VC has been held for ``2 * LinkLatency + 8`` cycles in a row. Clearing the command ends the removal and starts another epoch.
+Setting the removal command (``REMOVAL`` bit 0) starts an epoch, and the router sets ``removal`` in the words of every epoch it starts while the command is set. Its neighbors then count it as faulty and route around it. Its local input takes no new head (a packet already started completes), and it keeps forwarding everything it holds. Clearing the command ends the removal and starts another epoch.
 
-The controller counts a cycle toward the ``2 * LinkLatency + 8`` when the active epoch was started while the command was set, the last word from every live neighbor has the active epoch with ``settled`` at least 1, and every port reports itself empty. A port is empty when none of its input VCs holds a flit or an output VC. Any other cycle restarts the count. Bit 1 stays set until the command is cleared, and while the command is set the local input takes no new head. A clear of the command whose access phase falls in the cycle the removal completes wins, so neither bit 1 nor ``REMOVED`` is set.
+The removal is complete in the first cycle ``c`` in which all of these hold:
+
+- The router is idle, and its active epoch was started while the command was set.
+- The controller sees no local trigger in ``c`` and has no trigger held (see Epoch phases), and ``link_up_i`` of every network port has the value it had in ``c - 1``.
+- The last word received from every live neighbor has the router's active epoch, a ``settled`` count of at least 1 and ``toward`` clear. A neighbor is live while ``link_up_i`` of its port is high. A router with no live neighbor meets this term.
+- Every input port, the local input included, is empty. No input VC holds a flit, an output VC or a pending poisoned tail, and the input register holds no flit.
+- No network output port is in use in the sense of ``toward`` (see Sideband).
+- Both eject queues are empty.
+- No input port and no output port offers a record to the controller.
+
+The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 follows it until the command is cleared, and its rise sets the ``REMOVED`` interrupt status bit. A clear of the command whose access phase falls in ``c`` wins, so neither bit 1 nor ``REMOVED`` is set. The conditions of ``c`` are read from registers, so the neighbors' words are those received up to ``c - 1``.
+
+Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no record of it is still to come. The argument follows.
+
+- A neighbor no longer routes to the node once it runs an epoch started while the command was set. Its labels of such an epoch are stable only after it has kept the node's word of that epoch, because a round needs a word from every live port, and that word advertises removal. So the node's ``usable`` and ``alive`` bits are clear in every word the neighbor advertises for that epoch or for a later one while the command is set, and no route made from those words names the node. The neighbor runs the epoch only after no input VC holds an unallocated head of an older epoch (see Heads and epochs), so each head routed under older labels was allocated before the run, or re-routed. A head that reaches the neighbor later with an older epoch is re-routed there from the neighbor's own word. Every other head carries a route made from a word of the neighbor of the head's epoch or a newer one (see Heads and epochs), so it does not name the node either.
+- Hence no output VC toward the node is allocated in the cycle of the run or after it. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run and is shown as a held output VC. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
+- ``toward`` clear in the word built in cycle ``t`` means that no flit was on the neighbor's pins toward the node in cycles ``t - LinkLatency - LinkSkew`` to ``t``, and that no output VC toward it is held. Each flit reaches the node's pins within ``LinkLatency`` cycles, so every flit the neighbor sent on the link was at the node's pins by ``t - LinkSkew``, and is inside the node (input register, buffer, a later port or an eject queue) or has left it before the word is received. The empty terms then cover it. The rule needs no bound on sideband latency.
+- The node's own output ports are not in use, so every flit it sent reached the neighbor at least ``LinkSkew`` cycles before ``c``, and a link that falls after ``c`` finds no worm to cut and no tail to report as unconfirmed.
+- A waiting head at the neighbor is not shown in ``toward``. Before the run it cannot count, because the neighbor's words show ``settled`` zero, and after the run it cannot be allocated toward the node. The rule therefore needs no quiet window and no count of queued heads.
+
+A local trigger at the node starts a new epoch, so the first term fails until that epoch has been run and every live neighbor shows it run. The trigger term covers the cycles before the controller leaves idle. It is needed because a tail caught unsent at a port whose link fell is queued as a cut record in the second cycle after its read, when its VC is already idle (see Link down at the sender), and that record is offered a cycle later.
+
+Link down during a removal:
+
+- When the node sees the link to a neighbor fall, that neighbor stops being live and the node starts a new epoch, still with ``removal`` set. The worms cut at the node's output port, the unconfirmed records of its history, and the poisoned tails and truncation records at its input port must all have left before completion, by the terms above.
+- Nothing is delivered to the node after it sees the link down, and nothing sent before the fall is delivered after the link comes back up (see Link contract). A flit on the wire at the fall is therefore lost, and it is reported by the neighbor's cut or unconfirmed record, not by a late arrival at the node.
+- The neighbor can see the fall up to ``LinkSkew`` cycles later than the node and can send in those cycles, but only on an output VC it allocated before its run, and nothing of that reaches the node.
+- When the link comes up again before completion, both ends take it as a local trigger. The neighbor counted the node as faulty while the link was down and in each later epoch sees it advertise removal, so it again routes nothing toward it, and completion waits for its new words.
+- A link that falls after completion changes nothing at the node. Bit 1 stays set while the command is set.
+
+A neighbor whose words are far (see Joining parts) never shows the node's active epoch, so a removal waits until the parts agree.
 
 Fault records
 -------------
