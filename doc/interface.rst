@@ -531,7 +531,7 @@ Setting the removal command (``REMOVAL`` bit 0) starts an epoch, and the router 
 
 The removal is complete in the first cycle ``c`` in which all of these hold:
 
-- The router is idle, and its active epoch was started while the command was set.
+- The router has been idle since ``c - 1`` or earlier, and its active epoch was started while the command was set.
 - The controller sees no local trigger in ``c`` and has no trigger held (see Epoch phases), and ``link_up_i`` of every network port has the value it had in ``c - 1``.
 - The last word received from every live neighbor has the router's active epoch, a ``settled`` count of at least 1 and ``toward`` clear. A neighbor is live while ``link_up_i`` of its port is high. A router with no live neighbor meets this term.
 - Every input port, the local input included, is empty. No input VC holds a flit, an output VC or a pending poisoned tail, and the input register holds no flit.
@@ -539,7 +539,7 @@ The removal is complete in the first cycle ``c`` in which all of these hold:
 - Both eject queues are empty.
 - No input port and no output port offers a record to the controller.
 
-The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 follows it until the command is cleared, and its rise sets the ``REMOVED`` interrupt status bit. A clear of the command whose access phase falls in ``c`` wins, so neither bit 1 nor ``REMOVED`` is set. The conditions of ``c`` are read from registers, so the neighbors' words are those received up to ``c - 1``.
+The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 follows it until the command is cleared, and its rise sets the ``REMOVED`` interrupt status bit. A clear of the command whose access phase falls in ``c`` wins, so neither bit 1 nor ``REMOVED`` is set. The conditions of ``c`` are read from registers, so a neighbor's word counts from the second cycle after it is on ``sideband_i``, and the words of ``c`` are those received up to ``c - 2``.
 
 Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no record of it is still to come. The argument follows.
 
