@@ -17,6 +17,7 @@ module sr_label_engine
 
     input logic [NumNetPorts-1:0] override_i,
     input logic                   removal_i,
+    input logic [NumNetPorts-1:0] toward_i,    // own output port in use, sent as the toward bit
 
     // Epoch control
     input sr_epoch_state_t epoch_i,
@@ -26,7 +27,7 @@ module sr_label_engine
     output sr_epoch_t newer_epoch_o,
     output logic stable_o,  // labels of epoch_i.target are stable
     output logic [StabilityWidth-1:0] settled_o,
-    output logic peers_ran_o,  // every live neighbor runs the active epoch
+    output logic peers_clear_o,  // every live neighbor runs the active epoch, nothing toward us
 
     output sr_sb_word_t                        own_word_o,
     output sr_sb_word_t [NumNetPorts-1:0]      neighbor_word_o,
@@ -529,40 +530,41 @@ module sr_label_engine
   // SETTLED COUNT
 
   count_t settled_min_d;
-  logic   peers_ran_d;
+  logic   peers_clear_d;
   count_t settled_q;
-  logic   peers_ran_q;
+  logic   peers_clear_q;
   logic   idle;
 
   assign idle = epoch_valid && (epoch_i.phase == EpochIdle);
 
   always_comb begin
     count_t [NumNetPorts-1:0] peer_settled;
-    peers_ran_d = 1'b1;
+    peers_clear_d = 1'b1;
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
       if (!link_up_q[n]) peer_settled[n] = '1;
       else if (known_q[n] && (rx_word_q[n].epoch == epoch_i.active))
         peer_settled[n] = rx_word_q[n].settled;
       else peer_settled[n] = '0;
-      if (peer_settled[n] == '0) peers_ran_d = 1'b0;
+      if (peer_settled[n] == '0) peers_clear_d = 1'b0;
+      if (link_up_q[n] && rx_word_q[n].toward) peers_clear_d = 1'b0;
     end
     settled_min_d = min_tree(peer_settled);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settled_q   <= '0;
-      peers_ran_q <= 1'b0;
+      settled_q <= '0;
+      peers_clear_q <= 1'b0;
     end else begin
       if (!idle) settled_q <= '0;
       else if (settled_min_d >= diameter_q) settled_q <= diameter_q + 1'b1;
       else settled_q <= settled_min_d + 1'b1;
-      peers_ran_q <= idle && peers_ran_d;
+      peers_clear_q <= idle && peers_clear_d;
     end
   end
 
-  assign settled_o   = settled_q;
-  assign peers_ran_o = peers_ran_q;
+  assign settled_o = settled_q;
+  assign peers_clear_o = peers_clear_q;
 
   // OWN WORDS
 
@@ -679,6 +681,8 @@ module sr_label_engine
   sr_sb_word_t                    advert_q;
   logic                           advert_changed;
   logic        [ NumNetPorts-1:0] owed_q;  // a refresh or a link rise not yet served
+  logic        [ NumNetPorts-1:0] toward_sent_q;  // toward bit of the last word sent on the port
+  logic        [ NumNetPorts-1:0] toward_moved;
   logic        [ NumNetPorts-1:0] wants;  // neighbor labels this epoch and needs fresh words
   logic        [ NumNetPorts-1:0] send;
 
@@ -692,8 +696,12 @@ module sr_label_engine
         (rx_word_q[n].stability < diameter_q);
   end
 
+  // A fall of toward must reach the neighbor, because only a word with it clear ends a removal
+  assign toward_moved = toward_i ^ toward_sent_q;
+
   assign send = link_up_i & {NumNetPorts{sendable}} &
-      (owed_q | wants | {NumNetPorts{advert_changed | refresh_due}} | (link_up_i & ~link_up_q));
+      (owed_q | wants | toward_moved | {NumNetPorts{advert_changed | refresh_due}} |
+       (link_up_i & ~link_up_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -712,13 +720,22 @@ module sr_label_engine
   end
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_tx
+    sr_sb_word_t port_word;
+
+    always_comb begin
+      port_word        = advert;
+      port_word.toward = toward_i[n];
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sideband_o[n] <= '0;
+        sideband_o[n]    <= '0;
+        toward_sent_q[n] <= 1'b0;
       end else begin
         sideband_o[n].valid <= send[n];
         if (send[n]) begin
-          sideband_o[n].word <= advert;
+          sideband_o[n].word <= port_word;
+          toward_sent_q[n]   <= toward_i[n];
         end
       end
     end
@@ -732,6 +749,7 @@ module sr_label_engine
   localparam int unsigned GapWidth = RefreshWidth + 2;
 
   logic [NumNetPorts-1:0][GapWidth-1:0] gap_q;  // sendable cycles since the last word on a live link
+  logic [NumNetPorts-1:0] removed_run;  // removed in the active epoch and still now
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_assert
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -755,6 +773,22 @@ module sr_label_engine
 
     ReservedZero :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sideband_o[n].word.reserved == '0);
+
+    TowardOfBuildCycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sideband_o[n].valid |-> sideband_o[n].word.toward == $past(
+        toward_i[n]
+    ));
+
+    // Once the neighbor is removed in the active epoch no output VC toward it is allocated,
+    // so a clear toward bit stays clear while the link is up
+    assign removed_run[n] = bank_valid_q[active_bank][n] && bank_word_q[active_bank][n].removal &&
+        rx_word_q[n].removal;
+
+    TowardStaysClear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        epoch_valid && link_up_i[n] && removed_run[n] && !toward_i[n] |=>
+        !toward_i[n] || !link_up_i[n]);
 
     NoWordWithoutEpoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni) send[n] |-> epoch_valid);

@@ -21,7 +21,9 @@ module sr_output_port
     output logic         [NumVcs-1:0] ovc_credit_o,
 
     output sr_record_req_t record_o,
-    input  logic           record_ready_i
+    input  logic           record_ready_i,
+
+    output logic toward_o
 );
 
   localparam int unsigned PoolSize = Cfg.BufDepth - NumVcs * Cfg.ReservedPerVc;
@@ -336,6 +338,13 @@ module sr_output_port
     record_o.record.src   = offer_q.src;
     record_o.record.dst   = offer_q.dst;
   end
+
+  // PORT IN USE
+
+  // Node removal reads this as the sideband toward bit. The history slots keep it set until
+  // the last tail has been off the pins for the whole window, which covers the wire.
+  assign toward_o = (busy_q != '0) || flit_valid_q || (slot_full_q != '0) || reporting_q ||
+      offer_valid_q;
 
   // Only the assertions look at these select and flit fields
   logic unused_fields;

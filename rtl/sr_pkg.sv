@@ -143,7 +143,8 @@ package sr_pkg;
   // SIDEBAND
 
   typedef struct packed {
-    logic [2:0]                         reserved;
+    logic [1:0]                         reserved;
+    logic                               toward;   // the output port on this link is in use
     logic [StabilityWidth-1:0]          settled;  // hops out to which every router runs this epoch
     logic                               removal;
     logic [StabilityWidth-1:0]          stability;

@@ -20,12 +20,14 @@ module sr_reconfig
     input  sr_epoch_t                                 newer_epoch_i,
     input  logic                                      stable_i,
     input  logic            [StabilityWidth-1:0]      settled_i,
-    input  logic                                      peers_ran_i,
+    input  logic                                      peers_clear_i,
     input  logic            [    MaxSubnets-1:0][1:0] label_i,
 
     // Ports
     input  logic           [   NumPorts-1:0][NumVcs-1:0] drain_i,
     input  logic           [   NumPorts-1:0]             empty_i,
+    input  logic           [NumNetPorts-1:0]             toward_i,           // output port in use
+    input  logic                                         eject_empty_i,
     input  sr_record_req_t [   NumPorts-1:0]             in_record_i,
     output logic           [   NumPorts-1:0]             in_record_ready_o,
     input  sr_record_req_t [NumNetPorts-1:0]             out_record_i,
@@ -44,8 +46,6 @@ module sr_reconfig
   localparam int unsigned JoinWidth = $clog2(4 * Cfg.RefreshPeriod + 1);
   localparam logic [JoinWidth-1:0] JoinAlone = JoinWidth'(4 * Cfg.RefreshPeriod);
   localparam logic [JoinWidth-1:0] JoinLive = JoinWidth'(2 * Cfg.RefreshPeriod);
-  localparam int unsigned QuietCycles = 2 * Cfg.LinkLatency + 8;
-  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
   localparam int unsigned NumRequesters = NumPorts + NumNetPorts;
   localparam int unsigned QueueCountWidth = $clog2(Cfg.RecordDepth + 1);
 
@@ -264,36 +264,42 @@ module sr_reconfig
   // NODE REMOVAL
 
   // The removal of an epoch is sampled when it starts and carried to the active epoch on run.
-  // The done level is gated by the command itself, so a clear written in the cycle the count
-  // completes keeps the status low and the register block sees no rise.
-  logic                  removal_target_q;
-  logic                  removal_active_q;
-  logic [QuietWidth-1:0] quiet_q;  // cycles in a row with every port empty
-  logic                  removal_done_q;
-  logic                  inject_enable_q;
-  logic                  quiet;
-  logic                  removal_done;
+  // The done level is gated by the command itself, so a clear written in the cycle the
+  // removal completes keeps the status low and the register block sees no rise.
+  logic removal_target_q;
+  logic removal_active_q;
+  logic removal_done_q;
+  logic inject_enable_q;
+  logic [   NumPorts-1:0] in_record_valid;
+  logic [NumNetPorts-1:0] out_record_valid;
+  logic record_offered;
+  logic removal_empty;  // nothing held, in use or on offer anywhere in the router
+  logic removal_ready;
+  logic removal_done;
 
   assign removal_done = removal_done_q && cmd_i.removal;
 
-  assign quiet = removal_q && removal_active_q && peers_ran_i && (empty_i == '1);
+  assign record_offered = (|in_record_valid) || (|out_record_valid);
+
+  assign removal_empty = (empty_i == '1) && (toward_i == '0) && eject_empty_i && !record_offered;
+
+  // A tail caught unsent at a falling link is queued as a cut record after its VC is idle, so
+  // the link and trigger terms hold the rule off until the epoch that the fall starts
+  assign removal_ready = removal_q && removal_active_q && (phase_q == EpochIdle) &&
+      !local_trigger && !deferred_q && (link_up_i == link_up_q) && peers_clear_i &&
+      removal_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       removal_target_q <= 1'b0;
       removal_active_q <= 1'b0;
-      quiet_q          <= '0;
       removal_done_q   <= 1'b0;
       inject_enable_q  <= 1'b0;
     end else begin
       if (start_d) removal_target_q <= cmd_i.removal;
       if (run_d) removal_active_q <= removal_target_q;
 
-      if (!quiet) quiet_q <= '0;
-      else if (quiet_q != QuietWidth'(QuietCycles)) quiet_q <= quiet_q + 1'b1;
-
-      removal_done_q <= cmd_i.removal &&
-          (removal_done_q || (removal_q && (quiet_q == QuietWidth'(QuietCycles))));
+      removal_done_q  <= cmd_i.removal && (removal_done_q || removal_ready);
 
       inject_enable_q <= joined_d && !cmd_i.removal;
     end
@@ -313,11 +319,13 @@ module sr_reconfig
   logic                           offer;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_in_request
+    assign in_record_valid[p] = in_record_i[p].valid;
     assign request[p] = in_record_i[p].valid && !run_q;
     assign offered[p] = in_record_i[p].record;
   end
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_out_request
+    assign out_record_valid[n] = out_record_i[n].valid;
     assign request[NumPorts+n] = out_record_i[n].valid && !run_q;
     assign offered[NumPorts+n] = out_record_i[n].record;
   end
@@ -515,12 +523,16 @@ module sr_reconfig
   RemovalDoneNeedsCommand :
   assert property (@(posedge clk_i) disable iff (!rst_ni) removal_done_q |-> removal_q);
 
-  RemovalDoneAfterQuiet :
+  RemovalDoneWhenReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni) removal_done && !$past(
       removal_done
   ) |-> $past(
-      removal_q && (quiet_q == QuietWidth'(QuietCycles))
+      removal_ready
   ));
+
+  // Nothing enters a removed router while the command stays set
+  RemovedStaysEmpty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) removal_done |-> removal_empty);
 
   TargetWithinSeven :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (target_q - active_q) <= sr_epoch_t'(7));

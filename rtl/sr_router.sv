@@ -50,7 +50,9 @@ module sr_router
   sr_epoch_t                           newer_epoch;
   logic                                labels_stable;
   logic            [StabilityWidth-1:0] settled;
-  logic                                peers_ran;
+  logic                                peers_clear;
+  logic            [NumNetPorts-1:0]   port_toward;
+  logic                                eject_empty;
   sr_ctrl_cmd_t                        ctrl_cmd;
   sr_ctrl_status_t                     ctrl_status;
 
@@ -75,6 +77,7 @@ module sr_router
       .sideband_o     (sideband_o),
       .override_i     (ctrl_cmd.fault_override[NumNetPorts-1:0]),
       .removal_i      (ctrl_cmd.removal),
+      .toward_i       (port_toward),
       .epoch_i        (epoch),
       .start_i        (epoch_start),
       .run_i          (epoch_run),
@@ -82,7 +85,7 @@ module sr_router
       .newer_epoch_o  (newer_epoch),
       .stable_o       (labels_stable),
       .settled_o      (settled),
-      .peers_ran_o    (peers_ran),
+      .peers_clear_o  (peers_clear),
       .own_word_o     (own_word),
       .neighbor_word_o(neighbor_word),
       .port_up_o      (port_up),
@@ -103,10 +106,12 @@ module sr_router
       .newer_epoch_i     (newer_epoch),
       .stable_i          (labels_stable),
       .settled_i         (settled),
-      .peers_ran_i       (peers_ran),
+      .peers_clear_i     (peers_clear),
       .label_i           (own_label),
       .drain_i           (drain),
       .empty_i           (port_empty),
+      .toward_i          (port_toward),
+      .eject_empty_i     (eject_empty),
       .in_record_i       (in_record),
       .in_record_ready_o (in_record_ready),
       .out_record_i      (out_record),
@@ -273,9 +278,14 @@ module sr_router
         .ovc_free_o  (ovc_free[n+1]),
         .ovc_credit_o(ovc_credit[n+1]),
         .record_o      (out_record[n]),
-        .record_ready_i(out_record_ready[n])
+        .record_ready_i(out_record_ready[n]),
+        .toward_o      (port_toward[n])
     );
   end
+
+  // A packet bound for the local port holds its input VC until the tail is queued, so the
+  // queues alone cover the eject side for node removal
+  assign eject_empty = eject_valid_o == '0;
 
   // REGISTERS
 

@@ -15,10 +15,12 @@ module fv_reconfig
     input sr_epoch_t                                  newer_epoch_i,
     input logic                                       stable_i,
     input logic           [StabilityWidth-1:0]        settled_i,
-    input logic                                       peers_ran_i,
+    input logic                                       peers_clear_i,
     input logic           [MaxSubnets-1:0][1:0]       label_i,
     input logic           [NumPorts-1:0][NumVcs-1:0]  drain_i,
     input logic           [NumPorts-1:0]              empty_i,
+    input logic           [NumNetPorts-1:0]           toward_i,
+    input logic                                       eject_empty_i,
     input sr_record_req_t [NumPorts-1:0]              in_record_i,
     input sr_record_req_t [NumNetPorts-1:0]           out_record_i,
     input sr_ctrl_cmd_t                               cmd_i
@@ -48,10 +50,12 @@ module fv_reconfig
       .newer_epoch_i     (newer_epoch_i),
       .stable_i          (stable_i),
       .settled_i         (settled_i),
-      .peers_ran_i       (peers_ran_i),
+      .peers_clear_i     (peers_clear_i),
       .label_i           (label_i),
       .drain_i           (drain_i),
       .empty_i           (empty_i),
+      .toward_i          (toward_i),
+      .eject_empty_i     (eject_empty_i),
       .in_record_i       (in_record_i),
       .in_record_ready_o (in_record_ready),
       .out_record_i      (out_record_i),
@@ -154,5 +158,33 @@ module fv_reconfig
 
   PushOrDrop :
   assert property (@(posedge clk_i) !rst_ni || !(status.record_push && status.record_drop));
+
+  // Node removal completes only from a cycle in which the router was idle and empty, every
+  // live neighbor was clear and no link, override or command change was seen
+  logic removal_clear_q;
+  logic removal_done_q;
+  logic any_offer;
+
+  always_comb begin
+    any_offer = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) any_offer |= in_record_i[p].valid;
+    for (int unsigned n = 0; n < NumNetPorts; n++) any_offer |= out_record_i[n].valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    removal_done_q  <= status.removal_done;
+    removal_clear_q <= rst_ni && (epoch.phase == EpochIdle) && peers_clear_i && (empty_i == '1) &&
+        (toward_i == '0) && eject_empty_i && !any_offer && cmd_i.removal &&
+        (cmd_i.removal == cmd_q.removal) &&
+        (cmd_i.fault_override[NumNetPorts-1:0] == cmd_q.fault_override[NumNetPorts-1:0]) &&
+        (link_up_i == link_up_q) && (link_up_q == link_up_qq);
+  end
+
+  RemovalDoneOnlyWhenClear :
+  assert property (@(posedge clk_i) !rst_ni || !live_q || !status.removal_done || removal_done_q ||
+      removal_clear_q);
+
+  RemovalDoneNeedsCommand :
+  assert property (@(posedge clk_i) !rst_ni || !status.removal_done || cmd_i.removal);
 
 endmodule

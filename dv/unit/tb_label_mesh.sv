@@ -19,7 +19,6 @@ module tb_label_mesh
   localparam int Refresh = Cfg.RefreshPeriod;
   localparam int Depth = Cfg.RecordDepth;
   localparam int MaxSkew = 12;
-  localparam int RemovalQuiet = 2 * Cfg.LinkLatency + 8;
   localparam longint RunBound = 3000;  // requirement: new epoch run within 3,000 cycles of a link change
   localparam int unsigned Sizes[MaxDims] = '{SizeX, SizeY, SizeZ, SizeW};
 
@@ -55,6 +54,7 @@ module tb_label_mesh
   sr_ctrl_status_t                              status       [NumNodes];
   logic            [   NumPorts-1:0][NumVcs-1:0] drain        [NumNodes];
   logic            [   NumPorts-1:0]            empty        [NumNodes];
+  logic            [NumNetPorts-1:0]            toward       [NumNodes];  // own output port in use
   sr_record_req_t  [   NumPorts-1:0]            in_record    [NumNodes];
   logic            [   NumPorts-1:0]            in_ready     [NumNodes];
   sr_record_req_t  [NumNetPorts-1:0]            out_record   [NumNodes];
@@ -81,7 +81,7 @@ module tb_label_mesh
     logic                               labels_stable;
     logic            [MaxSubnets-1:0][1:0] own_label;
     logic            [StabilityWidth-1:0]  settled;
-    logic                                  peers_ran;
+    logic                                  peers_clear;
 
     sr_label_engine #(
         .Cfg(Cfg)
@@ -95,6 +95,7 @@ module tb_label_mesh
         .sideband_o     (sb_out[n]),
         .override_i     (cmd[n].fault_override[NumNetPorts-1:0]),
         .removal_i      (cmd[n].removal),
+        .toward_i       (toward[n]),
         .epoch_i        (epoch),
         .start_i        (epoch_start),
         .run_i          (epoch_run),
@@ -102,7 +103,7 @@ module tb_label_mesh
         .newer_epoch_o  (newer_epoch),
         .stable_o       (labels_stable),
         .settled_o      (settled),
-        .peers_ran_o    (peers_ran),
+        .peers_clear_o  (peers_clear),
         .own_word_o     (own_word[n]),
         .neighbor_word_o(kept_word[n]),
         .port_up_o      (port_up[n]),
@@ -125,10 +126,12 @@ module tb_label_mesh
         .newer_epoch_i     (newer_epoch),
         .stable_i          (labels_stable),
         .settled_i         (settled),
-        .peers_ran_i       (peers_ran),
+        .peers_clear_i     (peers_clear),
         .label_i           (own_label),
         .drain_i           (drain[n]),
         .empty_i           (empty[n]),
+        .toward_i          (toward[n]),
+        .eject_empty_i     (1'b1),
         .in_record_i       (in_record[n]),
         .in_record_ready_o (in_ready[n]),
         .out_record_i      (out_record[n]),
@@ -176,7 +179,8 @@ module tb_label_mesh
       EventRemoval,
       EventReset,
       EventDrain,
-      EventEmpty
+      EventEmpty,
+      EventToward
     } event_kind_e;
 
     typedef struct {
@@ -231,11 +235,16 @@ module tb_label_mesh
     longint          drain_until[NumNodes];
     longint          drain_set_at[NumNodes];
     longint          empty_until[NumNodes];
+    longint          toward_until[NumNodes][NumNetPorts];
+    bit              removal_ready_at[NumNodes][longint];  // the removal conditions held in that cycle
+    sr_sb_word_t     rx_word_before[NumNodes][NumNetPorts];  // words received two cycles back
+    bit              rx_known_before[NumNodes][NumNetPorts];
+    sr_sb_word_t     rx_word_last[NumNodes][NumNetPorts];  // words received one cycle back
+    bit              rx_known_last[NumNodes][NumNetPorts];
     bit              removal_done_prev[NumNodes];
     longint          removal_started[NumNodes];  // cycle the command rose, -1 when clear
     longint          removal_epoch_gen[NumNodes];
     longint          removal_cond_at[NumNodes];
-    longint          empty_since[NumNodes];
     longint          removal_done_at[NumNodes];
 
     // Epoch numbers unwrapped into generations
@@ -530,6 +539,7 @@ module tb_label_mesh
           end
           EventDrain: drain_hold[ev.node] = ev.value;
           EventEmpty: empty_until[ev.node] = cycle + ev.value;
+          EventToward: toward_until[ev.node][ev.port-1] = cycle + ev.value;
           default: ;
         endcase
       end
@@ -599,6 +609,9 @@ module tb_label_mesh
 
         empty[n] = '1;
         if (empty_until[n] >= cycle) empty[n][n % NumPorts] = 1'b0;
+
+        toward[n] = '0;
+        for (int unsigned p = 0; p < NumNetPorts; p++) if (toward_until[n][p] >= cycle) toward[n][p] = 1'b1;
       end
     endtask
 
@@ -929,10 +942,31 @@ module tb_label_mesh
       add_claim(ClaimDeclared, n, g, adv_word[n].label);
     endfunction
 
-    // Removal completes after the epoch, the neighbors' settled words and a
-    // quiet stretch, in that order
+    // Removal completes in the cycle after the first cycle in which the router has run the
+    // removal epoch for a cycle, no trigger is seen, every live neighbor's word shows the epoch
+    // run with nothing toward this router, and the router is empty. Words count from the second
+    // cycle after they arrive.
+    function bit removal_ready(int unsigned n);
+      if (removal_epoch_gen[n] < 0 || !ran[n] || epoch_state[n].phase != EpochIdle) return 0;
+      if (state_prev[n].phase != EpochIdle) return 0;
+      if (gen_of(epoch_state[n].active) < removal_epoch_gen[n]) return 0;
+      if (view_change_at[n] >= cycle - 1) return 0;
+      if (empty[n] != '1 || toward[n] != '0) return 0;
+      for (int unsigned p = 0; p < NumPorts; p++) if (in_record[n][p].valid) return 0;
+      for (int unsigned p = 0; p < NumNetPorts; p++) if (out_record[n][p].valid) return 0;
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        sr_sb_word_t w;
+        if (!has_port(n, p) || !end_up[n][p-1]) continue;
+        if (!rx_known_before[n][p-1]) return 0;
+        w = rx_word_before[n][p-1];
+        if (w.epoch != epoch_state[n].active || w.settled == 0 || w.toward) return 0;
+      end
+      return 1;
+    endfunction
+
     task check_removal(int unsigned n);
       bit done;
+      bit ready;
       done = status[n].removal_done;
       if (removal_started[n] < 0) begin
         if (done && cycle - removal_cleared[n] > 2)
@@ -945,40 +979,26 @@ module tb_label_mesh
 
       if (removal_epoch_gen[n] < 0 && epoch_state[n].phase != EpochIdle && last_start[n] > removal_started[n])
         removal_epoch_gen[n] = target_gen[n];
-      if (removal_cond_at[n] < 0 && removal_epoch_gen[n] >= 0 && ran[n] &&
-          gen_of(epoch_state[n].active) >= removal_epoch_gen[n] && epoch_state[n].phase == EpochIdle) begin
-        bit all;
-        all = 1;
-        for (int unsigned p = 1; p <= NumNetPorts; p++) begin
-          if (!has_port(n, p) || !end_up[n][p-1]) continue;
-          if (!rx_fresh[n][p-1] || gen_of(rx_word[n][p-1].epoch) < removal_epoch_gen[n] || rx_word[n][p-1].settled == 0) all = 0;
-        end
-        if (all) begin
-          removal_cond_at[n] = cycle;
-          $display("%s: %s removal conditions met at cycle %0d", test_name, node_text(n), cycle);
-        end
+      ready = removal_ready(n);
+      if (ready) removal_ready_at[n][cycle] = 1;
+      if (ready && removal_cond_at[n] < 0) begin
+        removal_cond_at[n] = cycle;
+        $display("%s: %s removal conditions met at cycle %0d", test_name, node_text(n), cycle);
       end
-      if (empty[n] != '1) empty_since[n] = cycle + 1;
 
       if (done && !removal_done_prev[n]) begin
         removal_done_at[n] = cycle;
         $display("%s: %s removal_done at cycle %0d", test_name, node_text(n), cycle);
-        check_soft(removal_cond_at[n] >= 0, "removal done early",
-                   $sformatf("%s: removal_done before the epoch was run and every neighbor showed it settled", node_text(n)));
-        check_soft(cycle - empty_since[n] >= RemovalQuiet, "removal done before quiet",
-                   $sformatf("%s: removal_done %0d cycles after the ports went empty, %0d required", node_text(n),
-                             cycle - empty_since[n], RemovalQuiet));
+        check_soft(removal_ready_at[n].exists(cycle - 1), "removal done early",
+                   $sformatf("%s: removal_done without the removal conditions in the cycle before", node_text(n)));
       end
-      if (!done && removal_cond_at[n] >= 0) begin
-        longint due;
-        due = removal_cond_at[n] > empty_since[n] ? removal_cond_at[n] : empty_since[n];
-        check_soft(cycle - due <= RemovalQuiet + 4, "removal done late",
-                   $sformatf("%s: removal_done still low %0d cycles after the conditions held and the ports were empty",
-                             node_text(n), cycle - due));
-      end
+      if (!done && removal_ready_at[n].exists(cycle - 1))
+        check_soft(0, "removal done late",
+                   $sformatf("%s: removal_done still low the cycle after the removal conditions held", node_text(n)));
       if (removal_done_prev[n] && !done)
         check_soft(0, "removal done fell", $sformatf("%s: removal_done fell while the command is set", node_text(n)));
       removal_done_prev[n] = done;
+      if (removal_ready_at[n].exists(cycle - 2)) removal_ready_at[n].delete(cycle - 2);
     endtask
 
     // ONE CYCLE
@@ -991,6 +1011,13 @@ module tb_label_mesh
         view_prev[n] = view_now[n];
       end
       apply_events();
+      for (int unsigned n = 0; n < NumNodes; n++)
+        for (int unsigned p = 0; p < NumNetPorts; p++) begin
+          rx_word_before[n][p] = rx_word_last[n][p];
+          rx_known_before[n][p] = rx_known_last[n][p];
+          rx_word_last[n][p] = rx_word[n][p];
+          rx_known_last[n][p] = rx_fresh[n][p] && end_up[n][p];
+        end
       deliver();
       drive_ports();
       drive_pops();
@@ -1885,19 +1912,24 @@ module tb_label_mesh
         end
 
         "removal": begin
+          // The x+ neighbor keeps its port toward the removing router in use after the router
+          // has emptied, and the router keeps one of its own output ports in use for a while
           a = interior_node();
+          b = far_node(a, 1);
           schedule(cycle + 3, EventRemoval, a, 0, 1);
           schedule(cycle + 3, EventEmpty, a, 0, 700);
+          schedule(cycle + 3, EventToward, a, 3, 900);
+          schedule(cycle + 3, EventToward, b, far_port(1), 1000);
           settle("removal", RunBound);
-          repeat (800) begin
+          repeat (1300) begin
             step();
             if (removal_done_at[a] >= 0) break;
           end
           check(removal_done_at[a] >= 0, "removal_done never rose");
-          check(removal_done_at[a] - (removal_started[a] + 700) >= RemovalQuiet, "removal_done before the quiet stretch");
+          check(removal_done_at[a] > removal_started[a] + 1000 + Latency,
+                "removal_done before the neighbor's toward bit fell and reached the router");
           schedule(cycle + 3, EventRemoval, a, 0, 0);
           settle("removal cleared", RunBound);
-          b = far_node(a, 1);
           schedule(cycle + 3, EventRemoval, a, 0, 1);
           schedule(cycle + 3, EventRemoval, b, 0, 1);
           settle("two neighbors removed", RunBound);
@@ -2038,7 +2070,8 @@ module tb_label_mesh
         drain_until[n] = -1;
         drain_set_at[n] = -1;
         empty_until[n] = -1;
-        empty_since[n] = 0;
+        for (int unsigned p = 0; p < NumNetPorts; p++) toward_until[n][p] = -1;
+        removal_ready_at[n].delete();
         removal_started[n] = -1;
         removal_epoch_gen[n] = -1;
         removal_cond_at[n] = -1;
