@@ -123,7 +123,7 @@ Second review
      - A node whose buffers happen to be empty reports removal complete at once, while its neighbors still route worms through it.
      - serious
      - Removal completes only when every neighbor runs the removal epoch and holds no worm toward the node, W more cycles have passed, and the node holds no flit.
-     - ``node_removal_mid_traffic`` (mesh) and ``label_3d_removal``. The completion rule is weaker than this fix: it waits for every neighbor to run the removal epoch and for ``2 * LinkLatency + 8`` quiet cycles, and cannot see a neighbor's allocated head that has not left.
+     - ``node_removal_mid_traffic`` (mesh) and ``label_3d_removal``. The quiet window was later replaced by the exact rule of Node removal, whose own review is below (N1 to N4).
    * - S5
      - A healthy destination that is unsafe in the packet's subnetwork looks, in the upstream's word, exactly like a dead one, so the packet is derouted into a dead end.
      - serious
@@ -421,3 +421,67 @@ The join rule of Joining parts (J1 and J2) and the close of H6 were given, after
      - Assertions ``RelabelOnlyFromIdle`` and ``RelabelOffersStep``. The relabel is run in the message model's join run with a fault. A trigger in the winning part during a join is run neither in the model nor on the bench.
 
 The reviewer also found sound: exactly one of two different epochs wins at every distance, across the wrap included; no two seam routers wait on each other or both start each other's epoch in a join of two parts; every start is newer than the target it replaces, so epochs never go backward at a router with a live link; a losing router runs at most two extra epochs in a clean join of two parts; local triggers in one cycle merge; and the H6 fix can neither stall routing nor let a restarted word become a lookahead word. Not checked: the 3,000-cycle bound in numbers, a router reset during a join, the epoch-change indication and ``settled`` across joins, ordered flows, the 4D build and the pipeline model.
+
+Review of the epoch join fixes
+==============================
+
+The fixes of K2, K3 and K5 and the rule of K4 were given to one reviewer who had no part in them, with the requirements, the architecture notes and the specification. The RTL was not read. The reviewer ran the message model as it stands (57,895 states, no error) and a copy with two more join runs, one where the link that failed during the join comes back while one of its ends is seven ahead and one where a node of the losing part is removed while it is seven ahead (28,195 states, no error). A deliberate test bug in that copy, the held start dropped at the run, fails the removal run with "labels after the join differ from the PN fixpoint".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - Q1
+     - ``label_3d_all_far`` waits for a stepping epoch that the specification does not require. Two halves of the 4x4x4 mesh nine apart join while (1,0,0) loses its other links. If the first word of (2,0,0) on the new link carries its idle epoch 1, seven newer than the target 11 of (1,0,0), that router starts 1 at once, then sees 2 as far, runs 1 and starts 2, and never runs 11. Both orders end in one agreed epoch.
+     - minor
+     - The bench now checks that the router runs the epoch it labels while its only live port is far, that its target does not move before that run, and that it next starts the far epoch when newer and ``active + 1`` otherwise. A word on ``sideband_o`` describes the sender in the cycle before (Sideband).
+     - ``label_3d_small_all_far`` passes. ``label_3d_all_far`` with the new check has not yet run on the 4x4x4 mesh and stays a known issue.
+   * - Q2
+     - A far word can arise without a join. Router P drains ``a + 1`` held by an old head while its neighbor Q runs it, six triggers take both targets to ``a + 7``, and a link of Q falls, so Q starts ``a + 8``, which P sees as far. P runs ``a + 7`` with Q counted as safe. With (2,2,1), (3,1,1) and (1,2,1) faulty in the 4x4x4 mesh, P = (1,1,1) then advertises its x+ bit in xy+ although P and Q are unsafe there, and until ``a + 8`` drains packets of xy+ can be routed into the dead end and sunk.
+     - minor
+     - Open. Joining parts should state the case and the labels that are then run, and the message model needs a run that reaches seven ahead without a join.
+     - None.
+
+The reviewer found sound: a held trigger followed by the same link coming back under the same target, no endless relabel between idle neighbors, the seam port coming back into use after a join, a removal during a held trigger, and the K4 rule. Not checked: the RTL, the 4D build, lookahead words in any model, the 3,000-cycle bound, a router reset during a join, and rings of parts (K1).
+
+Review of exact node removal
+============================
+
+The completion rule of Node removal and the ``toward`` bit of Sideband were given, before their RTL was merged, to one reviewer who had no part in them, with the requirements, the architecture notes and the specification. The RTL was not read, and every case was worked by hand, because the message model carries no head routes and no ``toward`` bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - N1
+     - Node (1,1,1) of the 4x4x4 mesh is removed. At its x- neighbor a head with a route of an older epoch has x+ toward the node and y+ as candidates. x+ is held, so the head is allocated on y+ and waits for a credit. The drain lets the neighbor run the removal epoch, the other worm on x+ ends, ``toward`` falls and the node completes. A few cycles later the y+ link falls, the unsent head waits again, prefers its other candidate and is allocated toward the node, which takes the packet after completion.
+     - serious
+     - Open. A head that returns to waiting after its port went down, with an epoch older than ``active``, could be re-routed from the router's own word as at decode, or ``toward`` could also be set while a head holds a candidate on the port.
+     - Assertion ``TowardStaysClear`` fires in such a run. No test builds the case.
+   * - N2
+     - A node being removed loses its last live link while a worm leaves on it. With no live link it ends a round every cycle and can complete about seven cycles after the fall on a 2x2x2 mesh, while a body flit of the cut worm reaches the neighbor two cycles later. The packet is cut and reported, so nothing is lost without a record. By the same hand count the 4x4x4 and 3x3x3x3 meshes complete a cycle or two after the flit arrives.
+     - minor
+     - Open. The output port could count as in use for ``LinkLatency`` cycles after a fall, or the claim could be limited to meshes whose diameter covers the wire.
+     - None.
+   * - N3
+     - ``REMOVAL`` bit 0 is written in the first cycle after reset, before the router has an epoch. The specification does not say whether that change is held. If it is dropped, the router runs its adopted epoch without ``removal`` and the removal never completes.
+     - minor
+     - Open. A command change before the router has an epoch should be held and start the adopted epoch plus one.
+     - None.
+   * - N4
+     - After completion a link falls elsewhere. The node runs the new epoch and pushes an epoch-change record, while the rule says that no record of the node is still to come.
+     - minor
+     - Node removal now states the claim for packet records only.
+     - None needed.
+
+The reviewer found sound: an allocation made before the neighbor's run is shown in ``toward``, the records waiting in a port and the cut record of an unsent tail, no hang when a neighbor's link falls or a neighbor is removed as well, and a link that comes up after completion. Not checked: the RTL, the 4D build, a sideband latency above ``LinkLatency``, a link up at one end only for longer than the skew, the epoch-change indication and ordered flows during a removal.

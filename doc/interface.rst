@@ -550,7 +550,7 @@ The removal is complete in the first cycle ``c`` in which all of these hold:
 
 The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 follows it until the command is cleared, and its rise sets the ``REMOVED`` interrupt status bit. A clear of the command whose access phase falls in ``c`` wins, so neither bit 1 nor ``REMOVED`` is set. The conditions of ``c`` are read from registers, so a neighbor's word counts from the second cycle after it is on ``sideband_i``, and the words of ``c`` are those received up to ``c - 2``.
 
-Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no record of it is still to come. The argument follows.
+Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
 
 - A neighbor no longer routes to the node once it runs an epoch started while the command was set. Its labels of such an epoch are stable only after it has kept the node's word of that epoch, because a round needs a word from every live port, and that word advertises removal. So the node's ``usable`` and ``alive`` bits are clear in every word the neighbor advertises for that epoch or for a later one while the command is set, and no route made from those words names the node. The neighbor runs the epoch only after no input VC holds an unallocated head of an older epoch (see Heads and epochs), so each head routed under older labels was allocated before the run, or re-routed. A head that reaches the neighbor later with an older epoch is re-routed there from the neighbor's own word. Every other head carries a route made from a word of the neighbor of the head's epoch or a newer one (see Heads and epochs), so it does not name the node either.
 - Hence no output VC toward the node is allocated in the cycle of the run or after it. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run and is shown as a held output VC. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
