@@ -17,7 +17,6 @@ module sr_sw_alloc
 );
 
   // Levels from low to high: speculative, speculative old, normal, normal old
-  localparam int unsigned NumLevels = 4;
   localparam int unsigned LevelWidth = 2;
 
   typedef logic [LevelWidth-1:0] level_t;
@@ -39,6 +38,16 @@ module sr_sw_alloc
     if (in_port == 0) return (in_vc % VcsPerClass) == 0;
     return (in_port != out_port) || (out_port == LastHdPlus) || (out_port == LastLdPlus) ||
         (out_port == LastLdMinus);
+  endfunction
+
+  // RANKING
+
+  // Higher level first, then requesters after the last winner, then the lower index
+  function automatic logic ranks_ahead(level_t level_a, logic after_a, level_t level_b,
+                                       logic after_b, logic lower_a);
+    if (level_a != level_b) return level_a > level_b;
+    if (after_a != after_b) return after_a;
+    return lower_a;
   endfunction
 
   // ELIGIBLE REQUESTS
@@ -76,27 +85,50 @@ module sr_sw_alloc
 
   // INPUT STAGE
 
-  logic     [NumPorts-1:0][  NumVcs-1:0] in_grant;
-  logic     [NumPorts-1:0][NumPorts-1:0] in_dest;  // one-hot output port of the winner
-  logic     [NumPorts-1:0]               in_confirmed;
-  logic     [NumPorts-1:0]               in_won;
-  logic     [NumPorts-1:0][ VcWidth-1:0] in_vc;
-  sr_port_t [NumPorts-1:0]               in_port;
-  logic     [NumPorts-1:0][ VcWidth-1:0] in_out_vc;
-  level_t   [NumPorts-1:0]               in_level;
+  logic [NumPorts-1:0][NumVcs-1:0] in_grant;
+  logic [NumPorts-1:0][NumPorts-1:0] in_dest;  // one-hot output port of the winner
+  logic [NumPorts-1:0] in_confirmed;
+  logic [NumPorts-1:0] in_won;
+  logic [NumPorts-1:0][VcWidth-1:0] in_vc;
+  sr_port_t [NumPorts-1:0] in_port;
+  logic [NumPorts-1:0][VcWidth-1:0] in_out_vc;
+  level_t [NumPorts-1:0] in_level;
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_in_stage
-    sr_arbiter #(
-        .N        (NumVcs),
-        .NumLevels(NumLevels)
-    ) u_arbiter (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (eligible[p]),
-        .level_i(level[p]),
-        .take_i (in_won[p]),
-        .grant_o(in_grant[p])
-    );
+  // Both stages arbitrate as the round-robin arbiter behind a level mask, but every pair
+  // of requesters is ranked ahead of time from levels and the last winner, so a grant is
+  // one AND over the other requests. The serial mask and priority chain missed the 4D clock.
+  logic [NumPorts-1:0][NumVcs-1:0] in_last_q;
+  logic [NumPorts-1:0][NumVcs-1:0][NumVcs-1:0] in_ahead;  // [p][i][j]: VC j ranks ahead of VC i
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      logic [NumVcs-1:0] after_last;
+      logic              passed;
+
+      passed = 1'b0;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        after_last[v] = passed;
+        passed |= in_last_q[p][v];
+      end
+
+      for (int unsigned i = 0; i < NumVcs; i++) begin
+        for (int unsigned j = 0; j < NumVcs; j++) begin
+          in_ahead[p][i][j] = (j != i) &&
+              ranks_ahead(level[p][j], after_last[j], level[p][i], after_last[i], j < i);
+        end
+        in_grant[p][i] = eligible[p][i] && !(|(eligible[p] & in_ahead[p][i]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_last_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (in_won[p]) in_last_q[p] <= in_grant[p];
+      end
+    end
   end
 
   // The winner always sits on the top eligible level, so its level is known before the grant
@@ -135,29 +167,51 @@ module sr_sw_alloc
 
   // OUTPUT STAGE
 
-  logic [NumPorts-1:0][NumPorts-1:0] out_grant;
-  logic [NumPorts-1:0]               out_kept;
+  logic [NumPorts-1:0][NumPorts-1:0]               out_req;
+  logic [NumPorts-1:0][NumPorts-1:0]               out_grant;
+  logic [NumPorts-1:0]                             out_kept;
+  logic [NumPorts-1:0][NumPorts-1:0]               out_last_q;
+  logic [NumPorts-1:0][NumPorts-1:0][NumPorts-1:0] out_ahead;  // [o][i][j]: input j ahead of i
 
-  for (genvar o = 0; o < NumPorts; o++) begin : g_out_stage
-    logic [NumPorts-1:0] arb_req;
-
-    for (genvar p = 0; p < NumPorts; p++) begin : g_req
-      assign arb_req[p] = in_dest[p][o];
+  always_comb begin
+    for (int unsigned o = 0; o < NumPorts; o++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) out_req[o][p] = in_dest[p][o];
     end
+  end
 
+  for (genvar o = 0; o < NumPorts; o++) begin : g_out_kept
     assign out_kept[o] = |(out_grant[o] & in_confirmed);
+  end
 
-    sr_arbiter #(
-        .N        (NumPorts),
-        .NumLevels(NumLevels)
-    ) u_arbiter (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (arb_req),
-        .level_i(in_level),
-        .take_i (out_kept[o]),
-        .grant_o(out_grant[o])
-    );
+  always_comb begin
+    for (int unsigned o = 0; o < NumPorts; o++) begin
+      logic [NumPorts-1:0] after_last;
+      logic                passed;
+
+      passed = 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        after_last[p] = passed;
+        passed |= out_last_q[o][p];
+      end
+
+      for (int unsigned i = 0; i < NumPorts; i++) begin
+        for (int unsigned j = 0; j < NumPorts; j++) begin
+          out_ahead[o][i][j] = (j != i) &&
+              ranks_ahead(in_level[j], after_last[j], in_level[i], after_last[i], j < i);
+        end
+        out_grant[o][i] = out_req[o][i] && !(|(out_req[o] & out_ahead[o][i]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_last_q <= '0;
+    end else begin
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        if (out_kept[o]) out_last_q[o] <= out_grant[o];
+      end
+    end
   end
 
   always_comb begin
@@ -231,13 +285,19 @@ module sr_sw_alloc
     OutputPortOneHot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(out_grant[o]));
 
+    OutputLastOneHot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(out_last_q[o]));
+
+    OutputGrantWhenRequested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|out_req[o]) |-> (|out_grant[o]));
+
     OutputGrantToRequester :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_grant[o] == (out_grant[o] & g_out_stage[o].arb_req));
+        out_grant[o] == (out_grant[o] & out_req[o]));
 
     NormalFirstAtOutput :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (|(g_out_stage[o].arb_req & in_normal)) |-> (|(out_grant[o] & in_normal)));
+        (|(out_req[o] & in_normal)) |-> (|(out_grant[o] & in_normal)));
 
     SelectMatchesGrant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -267,6 +327,12 @@ module sr_sw_alloc
 
     InputPortOneHot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(in_grant[p]));
+
+    InputLastOneHot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(in_last_q[p]));
+
+    InputGrantWhenRequested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|eligible[p]) |-> (|in_grant[p]));
 
     InputPortOneGrant :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hits));
