@@ -11,8 +11,12 @@ case $step in
     top=${2:-sr_router_3d}
     work=$root/build/flow/$top
     mkdir -p "$work"
-    export DESIGN_NAME=$top NUM_CORES=$(nproc)
+    export DESIGN_NAME=$top NUM_CORES=${SR_SYNTH_CORES:-$(nproc)}
     cd "$work"
+
+    # Yosys has died with signal 11 on the 4D build under the default 8 MB stack and
+    # once under an unlimited one, which also moves the mmap layout, so take 16 GB
+    ulimit -s 16777216
     make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
       WORK_HOME="$work" synth
     netlist=$work/results/asap7/$top/base/1_2_yosys.v
