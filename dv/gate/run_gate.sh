@@ -8,6 +8,7 @@ cells=$flow_home/platforms/asap7/verilog/stdcell
 netlist=$root/build/flow/sr_router_3d/results/asap7/sr_router_3d/base/1_2_yosys.v
 work=$build/gate
 jobs=${SR_JOBS:-$(nproc)}
+build_jobs=${SR_GATE_BUILD_JOBS:-3}
 mkdir -p "$work"
 passed=0
 failed=0
@@ -43,17 +44,22 @@ fi
 # IDLE-MESH LATENCY WITH THE NETLIST AT THE MEASURED INTERIOR NODE
 # Verilator takes no UDP flops, so the flow's flop models and our own models
 # of the two flop cells they lack replace the sequential cell library.
+# The flat netlist becomes a few very long C++ functions, so they are split
+# into small ones and compiled in parallel to keep gcc's time near linear.
 mesh=$work/mesh3d
 rm -rf "$mesh"
+build_start=$(date +%s)
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module tb_mesh -Mdir "$mesh" -o sim \
-    --verilate-jobs "$jobs" --build-jobs 1 -CFLAGS -O1 \
+    --verilate-jobs "$jobs" --build-jobs "$build_jobs" -CFLAGS -O1 \
+    --output-split 20000 --output-split-cfuncs 2000 \
     +define+SR_GATE_NODE=21 -GNumDims=3 -GRadix=4 --hierarchical \
     -f "$root/rtl/sr_router.f" "$root/rtl/sr_router_3d.sv" "$root/rtl/sr_router_4d.sv" \
     "$root/dv/model/sr_ref_pkg.sv" "$root/dv/tb/sr_tb_pkg.sv" "$root/dv/tb/sr_tb_link.sv" \
     "$root/dv/gate/tb_mesh_gate.vlt" "$root/dv/tb/tb_mesh.sv" "$root/dv/tb/sr_tb_stall.sv" \
     "$work/sr_router_3d_gate.v" "$cells/dff.v" "$root/dv/gate/sr_gate_flops.v" \
     "$cells"/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_*.v > "$work/mesh3d_build.log" 2>&1 &&
+  echo "mesh3d built in $(($(date +%s) - build_start)) s" &&
   (cd "$work" && "$mesh/sim" +test=gate_mesh_latency_3d +verilator+rand+reset+2 \
     +report_dir="$work" +scenario=latency +seed=11 +cycles=20000 +verilator+seed+11 \
     > "$work/gate_mesh_latency_3d.log" 2>&1) &&
