@@ -581,9 +581,60 @@ M50    input VC             ip3d_x_random_seed1           killed, forwarded ages
 M51    input VC             link_down_3d_interior         killed by ``FirstRequestOnlyInIdle``
 =====  ===================  ============================  ============================================================
 
+Synthesis and layout
+====================
+
+``make synth`` runs the OpenROAD flow's synthesis of both builds on ASAP7 and times the netlist with OpenSTA at 1.875 ns, with an ideal clock and no wire load, every router pin on the budget of ``syn/constraint.sdc``. ``SR_SYNTH_CORES`` sets the flow's core count (default ``nproc``). Yosys is run with a 16 GB stack, because the 4D build crashed it with signal 11 under the default stack and once under an unlimited one.
+
+The switch allocator ranks every pair of requesters in each arbiter from their levels and the last winner before the requests arrive, so each grant is one AND over the other requests. The previous form, a level mask followed by a round-robin priority chain in each of its two stages, was the worst path of the 4D build (crossbar select register, output port credit, both arbiter stages, last-grant register). The grants are unchanged cycle for cycle. A SymbiYosys miter of the two versions of ``sr_sw_alloc`` (abc pdr, 3D) proved their outputs equal from reset, the 4D miter was stopped undecided, and ``fv_alloc`` and the ``alloc*`` tests pass on the new form.
+
+=====  ========  ===========  ================  ==============  ==================================================
+build  cells     area (um2)   setup WC (ps)     hold BC (ps)    worst path
+=====  ========  ===========  ================  ==============  ==================================================
+3D     378,710   51,113       +126.9            +1.1            ``node_i`` to ``apb_rsp_o`` in the register block
+4D     n/a       n/a          n/a               n/a             not finished, technology mapping had not ended 90 minutes after the run started
+=====  ========  ===========  ================  ==============  ==================================================
+
+In the 3D build the worst register-to-register path is now +373.3 ps, from a crossbar select register to an input-stage last-grant register of the switch allocator. Before the change it was +67.7 ps. The switch allocator alone, synthesized with its unit port budgets (``syn/run_flow.sh synth sr_pnr_sw_alloc``), went from -129.4 ps (5,602 cells) to +192.1 ps (5,718 cells, 605.4 um2) at the slow corner, with hold +38.5 ps at the fast corner.
+
+Gate-level checks
+-----------------
+
+``make gate`` takes the 3D netlist of the last ``make synth``. It starts the netlist from X in Icarus and checks that every control output is known after reset, then runs ``mesh_latency_3d`` in Verilator with the netlist as the router at node 21 of the 4x4x4 mesh and RTL routers elsewhere. The netlist is a hierarchical block whose C++ is split into functions of at most 2,000 statements and compiled with ``SR_GATE_BUILD_JOBS`` jobs (default 3).
+
+==========================  ========================================================================================
+check                       result on the 3D netlist of this version
+==========================  ========================================================================================
+``gate_reset``              pass
+``gate_mesh_latency_3d``    not finished: Verilator was still converting the netlist block after 23 minutes, using
+                            4.1 GB, when it was stopped on a machine out of memory. No C++ had been compiled.
+==========================  ========================================================================================
+
+Layout
+------
+
+``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. The figures below come from one ``make pnr`` of the previous version of the RTL, run in three streams on a machine shared with other builds, and read with ``make pnr-report``. Slack is in ps.
+
+==============  =======  =========  ==============================================================================
+unit            cells    area um2   result
+==============  =======  =========  ==============================================================================
+register block  4,714    621.8      pass: setup +79.1 WC and +249.4 BC, hold +12.4 WC and +1.6 BC, reset recovery and
+                                    removal met, no DRC violation, no unrouted net, 17.2 minutes
+switch          7,378    595.5      not finished: detailed routing was stopped by the out-of-memory killer after
+allocator                           59 minutes. After global routing setup was -145.1 ps WC (TNS -9,286 ps), from
+                                    ``ovc_credit_i`` through both arbiter stages to a last-grant register
+input port      n/a      n/a        not finished: the stream was stopped during clock tree synthesis. After detailed
+                                    placement setup was -254.7 ps WC (TNS -33,506 ps), from ``va_grant_i`` to
+                                    ``sa_req_o``
+output port     n/a      n/a        not run: its stream was stopped before it started
+others          n/a      n/a        crossbar still routing (+167.7 ps WC after global routing), the rest not reached
+==============  =======  =========  ==============================================================================
+
+The switch allocator run was made with the previous arbiters. The new form gains 321.5 ps at synthesis with the same port budgets (above), but has not been laid out. The input port's worst path is a budget conflict, not a slow circuit. ``sa_req_o`` is budgeted as a register through a few gates (0.25 of the period), but it depends on ``va_grant_i`` (0.15) through about ten gates, so the unit has 188 ps for a path that takes 442 ps after placement. Moving ``sa_req_o`` and the switch allocator's ``req_i`` to a later arrival needs both units run again, and the budget is left as it is in this version.
+
 Not yet done
 ============
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
-- The layout (``make pnr``) is not set up.
+- The layout (``make pnr``) has completed for the register block only (see Layout above).
