@@ -19,6 +19,7 @@ package sr_tb_pkg;
   localparam int unsigned IndexWidth = 8;
   localparam int unsigned HeadPayloadLsb = HeaderWidth;
   localparam int unsigned LinkWindow = 10;  // LinkLatency of both builds
+  localparam int unsigned HeldTriggerWait = 2 * 64;  // two refresh periods
 
   // RESULT LOG
 
@@ -145,6 +146,36 @@ package sr_tb_pkg;
     return port[0] ? port + 1'b1 : port - 1'b1;
   endfunction
 
+  // A fault change and its trigger ends. End e is the router of end_node[e],
+  // whose first word from end_from[e] on names the epoch it started for it.
+  typedef enum int {
+    EndWaiting,                    // its own link_up has not changed yet
+    EndArmed,
+    EndDone
+  } sr_tb_end_e;
+
+  typedef struct {
+    bit          is_link;
+    int unsigned node;
+    int unsigned port_index;
+    bit          value;            // link down, or node removed
+    longint      created;
+    int unsigned num_ends;
+    int unsigned end_node[2];
+    int unsigned end_index[2];     // node * MaxNetPorts + port - 1
+    sr_tb_end_e  end_state[2];
+    longint      end_from[2];
+    int unsigned lowest;           // oldest generation applied so far
+    bit          claimed;
+  } sr_tb_change_t;
+
+  // Epoch a beats epoch b in the join order of two parts
+  function automatic bit epoch_beats(sr_epoch_t a, sr_epoch_t b);
+    sr_epoch_t diff;
+    diff = a - b;
+    return (diff >= 1 && diff <= 7) || (diff == 8 && a[3]);
+  endfunction
+
   // ENVIRONMENT
 
   class sr_tb_env;
@@ -248,10 +279,20 @@ package sr_tb_pkg;
     sr_epoch_t   newest_epoch;
     longint      epoch_start_cycle[16];
     sr_epoch_t   advertised[MaxNodes];            // epoch in the last sideband word of each router
-    sr_ref_mesh  unmerged_map;
-    sr_epoch_t   merged_epoch;
-    longint      merge_cycle = -1;
-    int unsigned merge_nodes[$];
+
+    // Runs of equal epochs in each router's words since its last reset
+    sr_epoch_t   run_epoch[MaxNodes][$];
+    longint      run_first[MaxNodes][$];
+    longint      run_last[MaxNodes][$];
+
+    // Link state of every end, index node * MaxNetPorts + port - 1
+    bit          end_up[MaxNodes*MaxNetPorts];
+    longint      end_cycle[MaxNodes*MaxNetPorts];
+
+    // Fault changes waiting for the epoch their trigger routers start
+    sr_tb_change_t changes[$];
+    int unsigned   changes_resolved;
+    int unsigned   changes_unclaimed;
     bit          node_dead[MaxNodes];             // every link down and NI stopped
     bit          node_removed[MaxNodes];          // removal commanded, no new head
     int unsigned packet_records[MaxNodes][MaxPorts];
@@ -757,7 +798,11 @@ package sr_tb_pkg;
 
     // Epochs whose routes can still be in the mesh
     function bit epoch_live(sr_epoch_t epoch);
-      return epoch_known[epoch] && epoch_generation[epoch] + 4 > generation;
+      if (instance_recent(epoch)) return 1;
+      if (!epoch_known[epoch]) return 0;
+      for (int unsigned n = 0; n < num_nodes; n++)
+        if (run_epoch[n].size() != 0 && run_epoch[n][$] == epoch) return 1;
+      return 0;
     endfunction
 
     // A head on flit_i, used only for latency
@@ -999,7 +1044,19 @@ package sr_tb_pkg;
       return copy;
     endfunction
 
-    // The first word with a newer epoch starts it, under the fault map of that cycle
+    function sr_ref_mesh copy_map(sr_ref_mesh source);
+      sr_ref_mesh copy;
+      copy = new(num_dims, extent);
+      foreach (source.faulty[i]) copy.faulty[i] = source.faulty[i];
+      foreach (source.labels[i]) copy.labels[i] = source.labels[i];
+      foreach (source.link_is_down[i]) copy.link_is_down[i] = source.link_is_down[i];
+      return copy;
+    endfunction
+
+    // Every word names the epoch its router labels or runs, which is target.
+    // A router that changes to an epoch with no recent instance starts a new
+    // one, whose fault map is that of the newest instance. Its own fault
+    // changes reach it once their trigger routers are seen to start it.
     function void sideband_seen(int unsigned node, sr_sb_word_t word);
       sr_epoch_t epoch;
       epoch = word.epoch;
@@ -1010,54 +1067,201 @@ package sr_tb_pkg;
         calm_now[node] = 0;
         calm_until[node] = cycle;
       end
-      if (!epoch_newer(epoch, newest_epoch)) return;
+
+      if (run_epoch[node].size() != 0 && run_epoch[node][$] == epoch) begin
+        run_last[node][$] = cycle;
+        return;
+      end
+      run_epoch[node].push_back(epoch);
+      run_first[node].push_back(cycle);
+      run_last[node].push_back(cycle);
+      if (run_epoch[node].size() > 16) begin
+        void'(run_epoch[node].pop_front());
+        void'(run_first[node].pop_front());
+        void'(run_last[node].pop_front());
+      end
+      if (!instance_recent(epoch)) start_instance(epoch, node);
+    endfunction
+
+    function bit instance_recent(sr_epoch_t epoch);
+      return epoch_known[epoch] && epoch_generation[epoch] + 4 > generation;
+    endfunction
+
+    function int newest_instance();
+      int latest;
+      latest = -1;
+      for (int e = 0; e < 16; e++)
+        if (epoch_known[e] && (latest < 0 || epoch_generation[e] > epoch_generation[latest])) latest = e;
+      return latest;
+    endfunction
+
+    function void start_instance(sr_epoch_t epoch, int unsigned node);
+      int latest;
+      latest = newest_instance();
+      if (latest < 0 || epoch_beats(epoch, newest_epoch)) newest_epoch = epoch;
       generation++;
       epoch_generation[epoch] = generation;
       epoch_known[epoch] = 1;
-      epoch_map[epoch] = snapshot();
+      epoch_map[epoch] = (latest >= 0) ? copy_map(epoch_map[latest]) : snapshot();
       masked_valid[epoch] = 0;
       down_after[epoch].delete();
       epoch_start_cycle[epoch] = cycle;
-      if (merge_cycle >= 0 && cycle - merge_cycle <= 20)
-        foreach (merge_nodes[i])
-          if (merge_nodes[i] == node) begin
-            epoch_map[merged_epoch] = unmerged_map;
-            masked_valid[merged_epoch] = 0;
-            $display("fault change at cycle %0d belongs to epoch %0d, not %0d", merge_cycle, epoch, merged_epoch);
-            break;
-          end
-      merge_cycle = -1;
-      newest_epoch = epoch;
       $display("epoch %0d started at router %s, cycle %0d", epoch, node_str(node), cycle);
     endfunction
 
-    // A fault change that a router sees before it has heard of the newest
-    // epoch is merged into that epoch, because the router starts it too
-    // A router can start an epoch before its first word of it goes out, so
-    // the merge is undone when one of the trigger routers starts a newer
-    // epoch within a few cycles. The two ends of a link can see it rise up to
-    // LinkSkew cycles apart, and the end that saw it first may already have
-    // started the newest epoch for it, so a change that closely follows the
-    // start is merged as well.
-    function void fault_changed(int unsigned trigger_nodes[$]);
-      foreach (trigger_nodes[i])
-        if ((advertised[trigger_nodes[i]] != newest_epoch ||
-             cycle - epoch_start_cycle[newest_epoch] <= longint'(SrCfg3d.LinkSkew)) &&
-            cycle - epoch_start_cycle[newest_epoch] < 400) begin
-          unmerged_map = epoch_map[newest_epoch];
-          merged_epoch = newest_epoch;
-          merge_cycle = cycle;
-          merge_nodes = trigger_nodes;
-          epoch_map[newest_epoch] = snapshot();
-          masked_valid[newest_epoch] = 0;
-          $display("fault change at cycle %0d merged into epoch %0d", cycle, newest_epoch);
-          return;
+    // Words of a router since its last reset, kept as runs of one epoch
+    function void word_reset(int unsigned node);
+      run_epoch[node].delete();
+      run_first[node].delete();
+      run_last[node].delete();
+    endfunction
+
+    // First epoch other than the one before cycle from in the words of a
+    // router from that cycle on. A trigger held while target is seven ahead
+    // starts nothing and reaches the labels of target, so once words of the
+    // old epoch alone have been sent for long enough, that epoch is the one.
+    function bit first_word_since(int unsigned node, longint from, output sr_epoch_t epoch);
+      bit        known;
+      bit        later;
+      sr_epoch_t previous;
+      epoch = '0;
+      known = 0;
+      later = 0;
+      previous = '0;
+      foreach (run_epoch[node][r])
+        if (run_first[node][r] < from) begin
+          known = 1;
+          previous = run_epoch[node][r];
         end
+      foreach (run_epoch[node][r])
+        if (run_last[node][r] >= from) begin
+          later = 1;
+          if (!known || run_epoch[node][r] != previous) begin
+            epoch = run_epoch[node][r];
+            return 1;
+          end
+        end
+      if (later && cycle - from > HeldTriggerWait) begin
+        epoch = previous;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // A router starts the epoch for a trigger a cycle or two after its pin
+    // and sends no word in that cycle or the two after. A router without an
+    // epoch has no trigger.
+    function void arm_end(int unsigned index, int unsigned k, longint from);
+      if (run_epoch[changes[index].end_node[k]].size() == 0) begin
+        changes[index].end_state[k] = EndDone;
+        return;
+      end
+      changes[index].end_state[k] = EndArmed;
+      changes[index].end_from[k] = from;
+    endfunction
+
+    function void end_changed(int unsigned node, int unsigned port_index, bit up);
+      int unsigned index;
+      index = node * MaxNetPorts + port_index;
+      end_up[index] = up;
+      end_cycle[index] = cycle;
+      foreach (changes[i])
+        if (changes[i].is_link && changes[i].value == !up)
+          for (int k = 0; k < int'(changes[i].num_ends); k++)
+            if (changes[i].end_index[k] == index && changes[i].end_state[k] == EndWaiting)
+              arm_end(i, k, cycle + 2);
+    endfunction
+
+    function void apply_change(sr_tb_change_t change, sr_epoch_t epoch);
+      sr_ref_mesh map;
+      map = copy_map(epoch_map[epoch]);
+      if (change.is_link) map.set_link_down(coords[change.node], sr_port_t'(change.port_index + 1), change.value);
+      else map.set_node_faulty(coords[change.node], change.value);
+      map.compute_labels();
+      epoch_map[epoch] = map;
+      masked_valid[epoch] = 0;
+    endfunction
+
+    // The change belongs to the epoch its trigger router started and to every
+    // later instance. Of two ends, the older of their epochs counts.
+    function void claim(int unsigned index, sr_epoch_t epoch);
+      int unsigned from_generation;
+      from_generation = epoch_generation[epoch];
+      for (int e = 0; e < 16; e++)
+        if (epoch_known[e] && epoch_generation[e] >= from_generation &&
+            epoch_generation[e] < changes[index].lowest)
+          apply_change(changes[index], sr_epoch_t'(e));
+      if (from_generation < changes[index].lowest) changes[index].lowest = from_generation;
+      if (!changes[index].claimed)
+        $display("fault change at cycle %0d belongs to epoch %0d", changes[index].created, epoch);
+      changes[index].claimed = 1;
+    endfunction
+
+    // Called once per cycle
+    function void resolve_step();
+      for (int i = 0; i < changes.size(); i++) begin
+        bit open;
+        open = 0;
+        for (int k = 0; k < int'(changes[i].num_ends); k++) begin
+          sr_epoch_t epoch;
+          if (changes[i].end_state[k] == EndWaiting) begin
+            if (cycle - changes[i].created > 400) changes[i].end_state[k] = EndDone;
+            else open = 1;
+          end else if (changes[i].end_state[k] == EndArmed) begin
+            if (run_epoch[changes[i].end_node[k]].size() == 0) begin
+              changes[i].end_state[k] = EndDone;
+            end else if (first_word_since(changes[i].end_node[k], changes[i].end_from[k], epoch)) begin
+              changes[i].end_state[k] = EndDone;
+              claim(i, epoch);
+            end else if (cycle - changes[i].end_from[k] > 4 * HeldTriggerWait) begin
+              changes[i].end_state[k] = EndDone;
+            end else begin
+              open = 1;
+            end
+          end
+        end
+        if (open) continue;
+
+        // No trigger router had an epoch, as for links that rise after a
+        // reset. The routers label the epoch they join from the link state,
+        // so the change goes to the newest instance.
+        if (!changes[i].claimed) begin
+          int latest;
+          latest = newest_instance();
+          if (latest >= 0) apply_change(changes[i], sr_epoch_t'(latest));
+          changes_unclaimed++;
+          $display("fault change at cycle %0d started no epoch at its routers, given to epoch %0d",
+                   changes[i].created, latest);
+        end else begin
+          changes_resolved++;
+        end
+        changes.delete(i);
+        i--;
+      end
+    endfunction
+
+    function void new_change(bit is_link, int unsigned node, int unsigned port_index, bit value);
+      sr_tb_change_t change;
+      change.num_ends = 0;
+      for (int k = 0; k < 2; k++) begin
+        change.end_node[k] = 0;
+        change.end_index[k] = 0;
+        change.end_state[k] = EndWaiting;
+        change.end_from[k] = 0;
+      end
+      change.claimed = 0;
+      change.is_link = is_link;
+      change.node = node;
+      change.port_index = port_index;
+      change.value = value;
+      change.created = cycle;
+      change.lowest = 32'hffff_ffff;
+      changes.push_back(change);
     endfunction
 
     function void set_link_fault(int unsigned node, int unsigned port_index, bit down);
       int unsigned far_node;
-      int unsigned nodes[$];
+      int unsigned index;
       far_node = node_index(mesh.neighbor(coords[node], sr_port_t'(port_index + 1)));
       if (fault_map.link_down(coords[node], sr_port_t'(port_index + 1)) == down) return;
       fault_map.set_link_down(coords[node], sr_port_t'(port_index + 1), down);
@@ -1067,16 +1271,29 @@ package sr_tb_pkg;
           down_after[e].push_back(node * MaxNetPorts + port_index);
           down_after[e].push_back(far_node * MaxNetPorts + (port_index ^ 1));
         end
-      nodes.push_back(node);
-      nodes.push_back(far_node);
-      fault_changed(nodes);
+
+      // Both ends are triggers, each from its own link_up change
+      new_change(1'b1, node, port_index, down);
+      index = changes.size() - 1;
+      changes[index].num_ends = 2;
+      changes[index].end_node[0] = node;
+      changes[index].end_index[0] = node * MaxNetPorts + port_index;
+      changes[index].end_node[1] = far_node;
+      changes[index].end_index[1] = far_node * MaxNetPorts + (port_index ^ 1);
+      for (int k = 0; k < 2; k++)
+        if (end_up[changes[index].end_index[k]] == !down)
+          arm_end(index, k, end_cycle[changes[index].end_index[k]] + 2);
     endfunction
 
+    // The removed router is the trigger, from the cycle its command is queued
     function void set_node_removed(int unsigned node, bit removed);
-      int unsigned nodes[$];
+      int unsigned index;
       fault_map.set_node_faulty(coords[node], removed);
-      nodes.push_back(node);
-      fault_changed(nodes);
+      new_change(1'b0, node, 0, removed);
+      index = changes.size() - 1;
+      changes[index].num_ends = 1;
+      changes[index].end_node[0] = node;
+      arm_end(index, 0, cycle + 1);
     endfunction
 
     // Packets to or from a dead node are excluded from delivery
@@ -1452,6 +1669,8 @@ package sr_tb_pkg;
       epoch_start_cycle[0] = -1000;
       newest_epoch = '0;
       foreach (advertised[n]) advertised[n] = '0;
+      for (int unsigned n = 0; n < num_nodes; n++) word_reset(n);
+      changes.delete();
     endfunction
 
     // END OF TEST

@@ -369,8 +369,15 @@ module tb_mesh;
     if (env != null) cut_unsent();
     apply_link_events();
     for (int n = 0; n < node_count; n++)
-      for (int p = 0; p < int'(NumNetPorts); p++)
-        link_up[n][p] = link_enable[n][p] && cycle >= link_rise[n][p];
+      for (int p = 0; p < int'(NumNetPorts); p++) begin
+        bit up;
+        up = link_enable[n][p] && cycle >= link_rise[n][p];
+        if (env != null && up != link_up[n][p]) begin
+          env.cycle = cycle;
+          env.end_changed(n, p, up);
+        end
+        link_up[n][p] = up;
+      end
     if (env != null) link_changes();
     if (env != null) router_reset_losses();
 
@@ -433,6 +440,7 @@ module tb_mesh;
         if (release_at[n] >= 0) rejoin_watch(n);
         irq_monitor(n);
       end
+      env.resolve_step();
       agent_poll();
       for (int n = 0; n < node_count; n++) begin
         if (apb_manual[n]) apb_manual_step(n);
@@ -667,10 +675,8 @@ module tb_mesh;
         reset_leave(n);
       end
 
-      // A router without an epoch starts none, so the rise of its links is
-      // never merged into the epoch it last advertised before the reset
-      if (router_reset[n] || (release_at[n] >= 0 && cycle <= release_at[n] + reset_skew + 1))
-        env.advertised[n] = env.newest_epoch;
+      // A router in reset has no epoch, so its link changes are no triggers
+      if (router_reset[n]) env.word_reset(n);
     end
   endfunction
 
