@@ -27,7 +27,14 @@ testbench                 what it does
 
 The mesh testbench contains a link partner per link direction (flits, credits and sideband with W = 10 cycles, a programmable link-up per end, a flush on every drop and a cut at a chosen flit), an NI model per node and class (injection of 1 to 17-flit packets in both classes, ordered flows, random or held ready, end-to-end checks), a credit checker at every sender, and a hop monitor on every network output. The hop monitor checks each head against the model: the port is a candidate of the route the head carried (or of its re-route under an epoch that can still be in the mesh), the link VC follows the VC tables, the rewritten route equals the model's route for the next router under the labels of the header's epoch, and the other header fields are unchanged. The model's route for the next router takes the link VC as its arrival VC. A re-route keeps the head's arrival port and VC and clears ``suspect`` when the head's epoch is older than the one it is re-routed under.
 
-A rewritten route that is a failure is accepted only where the Selection section allows it, in idle or for a head re-routed at that router. The monitor takes each router's phase from its sideband words, whose stability count is the diameter only in draining and idle. A re-route that gives the carried route back cannot be told apart from no re-route, and re-routes happen only in draining or idle, so a failure route is accepted when the head was seen re-routed at that router or the router's words showed draining or idle at some time since the head left the router before it. The check therefore catches a failing candidate taken while the router labeled throughout, but not one taken in draining by a head that was never re-routed. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. The monitor gives each epoch the fault map of the cycle its first word appeared, and adds a fault change to the newest epoch when a router at that change has not yet advertised the epoch, or when the change comes within ``LinkSkew`` cycles of the epoch's start, because the end of a link that saw it rise first may already have started that epoch for it. A merge is undone when a router at that change starts a newer epoch within 20 cycles. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+A rewritten route that is a failure is accepted only where the Selection section allows it, in idle or for a head re-routed at that router. The monitor takes each router's phase from its sideband words, whose stability count is the diameter only in draining and idle. A re-route that gives the carried route back cannot be told apart from no re-route, and re-routes happen only in draining or idle, so a failure route is accepted when the head was seen re-routed at that router or the router's words showed draining or idle at some time since the head left the router before it. The check therefore catches a failing candidate taken while the router labeled throughout, but not one taken in draining by a head that was never re-routed. A router clears the mask bits of its own dead links at once, while the dead-end term that a dead link sets in a neighbor's ld bits arrives with the far router's word, and not at all in an epoch that router no longer advertises. In the fault tests the next router's word is therefore taken with either, both or neither of the two applied for the links that went down since the header's epoch started. Each fault change (a link that fails or comes back, or a node removal) belongs to the epoch that its trigger routers start for it, and the monitor reads that epoch from their words. A word names the sender's ``target`` epoch, and a router sends no word in the cycle it starts an epoch or in the two cycles after. The epoch of a trigger router is therefore the first epoch, other than the one it advertised before, in its words from two cycles after its own ``link_up_i`` changed (or after the removal command was queued). Of the two ends of a link the older epoch counts. The change enters the fault map of that epoch and of every epoch started after it, and of no older one.
+
+An epoch number gets a new fault map when a router advertises it and no instance of that number was started in the last four epochs. The new map is a copy of the map of the newest epoch, so epoch numbers that two parts of the mesh use apart, or that come round again after 16 epochs, get maps of their own. Two cases need a rule of their own:
+
+- A trigger held while ``target`` is seven epochs ahead of ``active`` starts nothing and reaches the labels of ``target``. When a trigger router keeps advertising its old epoch for 128 cycles, the change goes to that epoch.
+- A router in reset has no epoch, and its link changes are no triggers. A change whose ends both lack an epoch, as after a reset of the whole mesh, goes to the newest epoch, because the routers label the epoch they join from the link state as it is then.
+
+A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it. The monitor keeps one map per epoch and does not accept both. No present test is known to hold a trigger, so this case has not been exercised. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
@@ -82,6 +89,9 @@ test                              purpose
 ``link_down_every_flit``          worms of 1, 2, 5 and 17 flits cut at every flit position, with the flit unsent on the pins or lost on the wire
 ``link_flap_skewed``              link flaps with the far end up to 12 cycles late or early, and a short bounce
 ``three_faulty_nodes_3d``         uniform random traffic with three faulty nodes, accepted throughput per live node
+``mesh_join_8``, ``mesh_join_9``  the 4x4x4 mesh is cut between z = 1 and z = 2, OVERRIDE writes move the low part on until it runs 8 or 9 epochs after the high part (one link of the low part goes down when the count is odd), and every link of the seam comes back up under traffic inside each part: words never go back in epoch, every router runs one epoch within 3,000 cycles of the first rise, then traffic crosses the seam and every packet arrives once
+``mesh_far_face_turn``            streams in each column run along row top - 2 onto the far face towards the far top corner while the hd+ link out of the far face node of that row fails and comes back. The test fails when no head turns back on the ld- port there (Route function, step 8)
+``mesh_removal_allocated``        long worms cross an interior node in every dimension with stalling destinations when its removal is commanded. After ``REMOVAL`` bit 1 reads set, no flit may reach, leave or eject at the node, and every packet not bound for it must arrive whole
 ================================  =================================================================================================
 
 A head arrives on either VC of a network port, so the route compute sweeps drive ``arrival_vc_i`` with both values there and with VC0 at the local port. Only the 4D hold reads that VC. Run once with a copy of the model that ignores the arrival VC it is given, ``route_compute_mesh_4d`` finds 169,920 of its 24,702,768 routes different from the RTL.

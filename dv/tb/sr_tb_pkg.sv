@@ -232,6 +232,8 @@ package sr_tb_pkg;
     int unsigned gen_class_mask;                  // bit c: class c is generated
     int unsigned gen_queue_cap;                   // packets per source queue, 0 for no cap
     int          gen_hotspot;                     // destination of every packet, -1 uniform
+    int          gen_split_dim = -1;              // destinations on the source's side of a cut
+    int unsigned gen_split_at;                    // first coordinate of the upper side
 
     // Statistics
     longint ejected_flits;
@@ -318,6 +320,8 @@ package sr_tb_pkg;
     int unsigned account_errors;
     string       first_account_error;
     int unsigned reroutes_seen;
+    int unsigned far_face_turns;                  // ld- turn back at the far face in row top - 2
+    bit          epoch_order_check;               // words of a router never go back in epoch
     int unsigned failures_forwarded;
     int unsigned ordered_restored;
     longint      fault_cycle;
@@ -469,7 +473,9 @@ package sr_tb_pkg;
       do begin
         dst = $urandom_range(num_nodes - 2);
         if (dst >= src) dst++;
-      end while (node_dead[dst] || node_removed[dst]);
+      end while (node_dead[dst] || node_removed[dst] ||
+                 (gen_split_dim >= 0 && ((coords[dst][gen_split_dim] >= gen_split_at) !=
+                                         (coords[src][gen_split_dim] >= gen_split_at))));
       return dst;
     endfunction
 
@@ -699,6 +705,11 @@ package sr_tb_pkg;
         $display("router %s: packet %0d forwarded with a failure route for %s, cycle %0d",
                  node_str(node), id, node_str(next), cycle);
       end
+      if (far_face_turn(id, node, port, route)) begin
+        far_face_turns++;
+        $display("router %s: packet %0d turns back on port %0d at the far face, cycle %0d", node_str(node), id,
+                 port, cycle);
+      end
       if (prefer_check && !route.equal)
         `SR_CHECK(route.cand_port[0] == port,
                          $sformatf("%s packet %0d: idle mesh, expected preferred port %0d",
@@ -723,6 +734,20 @@ package sr_tb_pkg;
       packets[id].rerouted = 0;
       packets[id].hops++;
       packets[id].head_seen = -1;
+    endfunction
+
+    // Deroute of the last plane's inc network back along the arrival hop at
+    // the far face, in the row two below the top
+    function bit far_face_turn(int unsigned id, int unsigned node, sr_port_t port, sr_route_t route);
+      int unsigned last;
+      int unsigned ld;
+      int unsigned hd;
+      last = ref_last_plane(num_dims);
+      ld = ref_ld(num_dims, last);
+      hd = ref_hd(num_dims, last);
+      return route.plane == last && route.net == NetInc && port == sr_port_t'(2 + 2 * ld) &&
+             port == packets[id].arrive && coords[node][ld] == extent[ld] &&
+             int'(coords[node][hd]) + 2 == int'(extent[hd]);
     endfunction
 
     // Port among the candidates, link VC from the tables and the rewritten
@@ -1072,6 +1097,10 @@ package sr_tb_pkg;
         run_last[node][$] = cycle;
         return;
       end
+      if (epoch_order_check && run_epoch[node].size() != 0)
+        `SR_CHECK(epoch_newer(epoch, run_epoch[node][$]),
+                  $sformatf("router %s: word of epoch %0d after words of epoch %0d", node_str(node), epoch,
+                            run_epoch[node][$]));
       run_epoch[node].push_back(epoch);
       run_first[node].push_back(cycle);
       run_last[node].push_back(cycle);

@@ -112,6 +112,13 @@ module tb_mesh;
   longint      base_received   [NumNodes][NumNetPorts];
   int unsigned base_records    [NumNodes][MaxPorts];
 
+  // Flits seen at a removed router after its REMOVAL bit 1 was read set
+  int     removal_node = -1;
+  longint removal_seen = -1;
+  int     removal_late_in = 0;
+  int     removal_late_out = 0;
+  int     removal_late_eject = 0;
+
   // MANAGEMENT AGENT STATE
 
   typedef enum int {
@@ -441,6 +448,7 @@ module tb_mesh;
         irq_monitor(n);
       end
       env.resolve_step();
+      if (removal_node >= 0) removal_watch();
       agent_poll();
       for (int n = 0; n < node_count; n++) begin
         if (apb_manual[n]) apb_manual_step(n);
@@ -2269,6 +2277,302 @@ module tb_mesh;
     `SR_CHECK(seen == 0, $sformatf("%0d packets lost in the reset arrived later", seen));
   endtask
 
+  // JOINING PARTS
+
+  function automatic bit low_part(int unsigned n);
+    return coord_of(n, NumDims - 1) < Radix / 2;
+  endfunction
+
+  // Every router of each part idle on one epoch of its part, its words
+  // showing the same epoch, for 300 cycles
+  task automatic wait_parts(longint budget, output sr_epoch_t low_epoch, output sr_epoch_t high_epoch);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      bit settled;
+      settled = 1;
+      low_epoch = run_epoch[0];
+      high_epoch = run_epoch[node_count - 1];
+      for (int n = 0; n < node_count; n++)
+        if (run_epoch[n] != (low_part(n) ? low_epoch : high_epoch) || env.advertised[n] != run_epoch[n] ||
+            !env.calm_now[n])
+          settled = 0;
+      if (settled) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 300) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget)
+        sr_tb_log::fail($sformatf("parts not settled on one epoch each %0d cycles after cycle %0d", budget, start));
+      wait_cycles(1);
+    end
+  endtask
+
+  // Every router idle on one epoch for 200 cycles, the cycle of the last run returned
+  task automatic wait_joined(longint budget, output sr_epoch_t epoch, output longint last_run);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      bit joined;
+      joined = 1;
+      epoch = run_epoch[0];
+      for (int n = 0; n < node_count; n++)
+        if (run_epoch[n] != epoch || env.advertised[n] != epoch || !env.calm_now[n]) joined = 0;
+      if (joined) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 200) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget) begin
+        int unsigned shown;
+        shown = 0;
+        for (int n = 0; n < node_count; n++)
+          if (run_epoch[n] != run_epoch[0] && shown++ < 8)
+            $display("router %s runs epoch %0d, advertises %0d", env.node_str(n), run_epoch[n], env.advertised[n]);
+        sr_tb_log::fail($sformatf("parts not on one epoch %0d cycles after the join", budget));
+      end
+      wait_cycles(1);
+    end
+    last_run = 0;
+    for (int n = 0; n < node_count; n++) if (run_cycle[n] > last_run) last_run = run_cycle[n];
+  endtask
+
+  // The mesh is cut across its last dimension, the low part is moved on by
+  // OVERRIDE writes until it runs distance epochs after the high part, and
+  // every link of the seam comes back up under traffic
+  task automatic test_join(string name, int unsigned distance);
+    int unsigned dim;
+    int unsigned seam[$];
+    int unsigned writer;
+    int unsigned override_bit;
+    logic [31:0] override_value;
+    int unsigned steps;
+    bit          link_fault_used;
+    sr_epoch_t   low_epoch;
+    sr_epoch_t   high_epoch;
+    sr_epoch_t   joined_epoch;
+    longint      join_at;
+    longint      last_run;
+    longint      took;
+    int unsigned none[$];
+
+    dim = NumDims - 1;
+    for (int n = 0; n < node_count; n++)
+      if (coord_of(n, dim) == Radix / 2 - 1) seam.push_back(n);
+    writer = seam[seam.size() / 2];
+    override_bit = 2 * dim;
+    override_value = '0;
+    steps = 0;
+    link_fault_used = 0;
+
+    fault_start();
+    env.epoch_order_check = 1;
+
+    // Cut
+    foreach (seam[i]) link_down(seam[i], 2 * dim, cycle + 1 + $urandom_range(4), $urandom_range(3));
+    wait_cycles(20);
+    wait_parts(6000, low_epoch, high_epoch);
+    $display("%s: cut, low part on epoch %0d, high part on epoch %0d", name, low_epoch, high_epoch);
+
+    // Move the low part on. A write that changes OVERRIDE is one trigger, and
+    // the bit names a neighbor whose link is down, so the labels stay those
+    // of the cut. An odd step count takes one more link of the low part down.
+    while (4'(low_epoch - high_epoch) != 4'(distance)) begin
+      int unsigned needed;
+      needed = 4'(4'(distance) - 4'(low_epoch - high_epoch));
+      if (steps++ > 24) sr_tb_log::fail($sformatf("low part not moved %0d epochs on", distance));
+      if (needed % 2 == 1 && override_value == '0 && !link_fault_used) begin
+        link_fault_used = 1;
+        link_down(node_at(1, 1, 0, 0), 0, cycle + 1, 2);
+        wait_cycles(20);
+      end else begin
+        override_value[override_bit] = ~override_value[override_bit];
+        apb_push(writer, OpWrite, RegOverride, override_value);
+      end
+      wait_cycles(40);
+      wait_parts(6000, low_epoch, high_epoch);
+      $display("%s: low part on epoch %0d, high part on epoch %0d", name, low_epoch, high_epoch);
+    end
+    `SR_CHECK(override_value == '0, "OVERRIDE left set before the join");
+    sr_tb_log::measure({name, "_epoch_distance"}, real'(4'(low_epoch - high_epoch)), "epochs",
+                       $sformatf("%0d", distance));
+
+    // Traffic inside each part, then the seam comes up
+    env.gen_split_dim = int'(dim);
+    env.gen_split_at = Radix / 2;
+    set_traffic(0.3, 1, MaxFlits, 20);
+    wait_cycles(1000);
+    join_at = cycle + 1;
+    foreach (seam[i]) link_up_again(seam[i], 2 * dim, join_at + $urandom_range(4), $urandom_range(12));
+    wait_cycles(30);
+    wait_joined(20000, joined_epoch, last_run);
+    took = last_run - join_at;
+    $display("%s: every router runs epoch %0d, %0d cycles after the seam came up", name, joined_epoch, took);
+    sr_tb_log::measure({name, "_epoch_cycles"}, real'(took), "cycles", "3000");
+    `SR_CHECK(took <= 3000, $sformatf("one epoch everywhere %0d cycles after the join, target 3000", took));
+
+    // Traffic across the seam
+    env.gen_split_dim = -1;
+    wait_cycles(3000);
+    fault_finish(name, none);
+  endtask
+
+  // FAR FACE TURN
+
+  // Streams in the last plane's inc network run along row top - 2 onto the
+  // far face towards the far top corner, and the hd+ link out of the far
+  // face node of that row fails under them. Heads that were routed onto the
+  // face before the labels changed can only turn back along the ld- port.
+  task automatic test_far_face_turn();
+    int unsigned last;
+    int unsigned ld;
+    int unsigned hd;
+    int unsigned columns;
+    int unsigned none[$];
+    longint      took;
+    last = NumDims - 2;
+    ld = (NumDims == 3) ? 2 : 3;
+    hd = (NumDims == 3) ? 1 : 2;
+    columns = Radix;
+    fault_start();
+    set_traffic(0.1, 1, 9, 0);
+
+    for (int column = 0; column < int'(columns); column++) begin
+      int unsigned turn_node;
+      int unsigned corner;
+      int unsigned sources[$];
+      longint      fail_at;
+      turn_node = column + (Radix - 3) * Radix ** hd + (Radix - 1) * Radix ** ld;
+      corner = column + (Radix - 1) * Radix ** hd + (Radix - 1) * Radix ** ld;
+      for (int z = 0; z + 1 < int'(Radix); z++) sources.push_back(column + (Radix - 3) * Radix ** hd + z * Radix ** ld);
+      fail_at = cycle + 400 + $urandom_range(40);
+      while (cycle < fail_at + 600) begin
+        if (cycle == fail_at) link_down(turn_node, 2 * hd, cycle + 1, $urandom_range(3));
+        foreach (sources[i])
+          for (int c = 0; c < 2; c++)
+            if (env.source_queue[sources[i] * 2 + c].size() < 2)
+              void'(env.add_packet(sources[i], corner, c, $urandom_range(9, 1), 1'b0));
+        wait_cycles(1);
+      end
+      measure_epoch($sformatf("far_face_turn_column%0d_down", column), fail_at, took);
+      link_up_again(turn_node, 2 * hd, cycle + 1, $urandom_range(3));
+      wait_cycles(20);
+      measure_epoch($sformatf("far_face_turn_column%0d_up", column), fail_at, took);
+      $display("far face turns after column %0d: %0d", column, env.far_face_turns);
+    end
+
+    fault_finish("mesh_far_face_turn", none);
+    sr_tb_log::measure("far_face_turns", real'(env.far_face_turns), "heads", "at least 1");
+    `SR_CHECK(env.far_face_turns > 0, "no head turned back at the far face in row top - 2");
+  endtask
+
+  // NODE REMOVAL WITH HEADS ALLOCATED TOWARD THE NODE
+
+  function automatic void removal_watch();
+    if (removal_seen < 0 || cycle <= removal_seen) return;
+    for (int p = 0; p < int'(NumNetPorts); p++) begin
+      if (flit_in[removal_node][p].valid && link_up[removal_node][p]) begin
+        if (removal_late_in++ < 4)
+          $display("router %s: flit (head %0d, id %0d) arrives on port %0d after removal complete, cycle %0d",
+                   env.node_str(removal_node), flit_in[removal_node][p].head,
+                   flit_in[removal_node][p].head ? flit_in[removal_node][p].data[HeadPayloadLsb+:IdWidth] :
+                                                   flit_in[removal_node][p].data[IdWidth-1:0], p + 1, cycle);
+      end
+      if (flit_out[removal_node][p].valid && link_up[removal_node][p]) begin
+        if (removal_late_out++ < 4)
+          $display("router %s: flit sent on port %0d after removal complete, cycle %0d",
+                   env.node_str(removal_node), p + 1, cycle);
+      end
+    end
+    for (int c = 0; c < 2; c++)
+      if (eject_valid[removal_node][c] && removal_late_eject++ < 4)
+        $display("router %s: flit ejected on class %0d after removal complete, cycle %0d",
+                 env.node_str(removal_node), c, cycle);
+  endfunction
+
+  // Long worms cross the node in every dimension while their destinations
+  // stall, so its neighbors hold output VCs and heads toward it when the
+  // removal starts. Once bit 1 reads set nothing may reach or leave it.
+  task automatic test_removal_allocated();
+    int unsigned node;
+    int unsigned nodes[$];
+    int unsigned sources[$];
+    int unsigned targets[$];
+    int unsigned none[$];
+    int unsigned lost;
+    logic [31:0] values[$];
+    longint      start;
+    longint      took;
+    longint      stop;
+    int unsigned reads_before;
+    node = interior_node();
+    reads_before = 0;
+    nodes.push_back(node);
+    for (int d = 0; d < int'(NumDims); d++) begin
+      int unsigned low;
+      int unsigned high;
+      low = node - coord_of(node, d) * Radix ** d;
+      high = low + (Radix - 1) * Radix ** d;
+      sources.push_back(low);
+      targets.push_back(high);
+      sources.push_back(high);
+      targets.push_back(low);
+    end
+    fault_start();
+    set_traffic(0.2, 1, MaxFlits, 0);
+    env.eject_stall_pct = 30;
+    start = -1;
+    stop = cycle + 6000;
+
+    while (cycle < stop) begin
+      foreach (sources[i])
+        if (env.source_queue[sources[i] * 2 + i % 2].size() < 2)
+          void'(env.add_packet(sources[i], targets[i], i % 2, $urandom_range(MaxFlits, 9), 1'b0));
+      if (start < 0 && cycle >= stop - 4500) begin
+        start = cycle;
+        reads_before = reads_done[node];
+        env.node_removing(node);
+        env.set_node_removed(node, 1'b1);
+        apb_push(node, OpWrite, RegRemoval, 32'h1);
+        $display("removal of router %s commanded at cycle %0d", env.node_str(node), cycle);
+      end
+      if (start >= 0 && removal_seen < 0 && cycle % 16 == 0 && apb_ops[node].size() == 0)
+        apb_push(node, OpRead, RegRemoval, '0);
+      if (start >= 0 && removal_seen < 0 && reads_done[node] != reads_before && apb_value[node][1]) begin
+        removal_node = node;
+        removal_seen = cycle;
+        $display("router %s: REMOVAL bit 1 read set at cycle %0d", env.node_str(node), cycle);
+        sr_tb_log::measure("removal_allocated_complete_cycles", real'(cycle - start), "cycles", "none");
+      end
+      wait_cycles(1);
+    end
+    if (removal_seen < 0) sr_tb_log::fail("REMOVAL bit 1 not set 4500 cycles after the command");
+    env.eject_stall_pct = 0;
+    wait_epoch(20000, took);
+
+    fault_finish("mesh_removal_allocated", none);
+    lost = 0;
+    for (int unsigned id = 0; id < env.num_packets; id++)
+      if (!env.packets[id].excluded && env.packets[id].state != PacketDelivered) begin
+        if (lost++ < 4)
+          $display("packet %0d from %s to %s not delivered whole", id, env.node_str(env.packets[id].src),
+                   env.node_str(env.packets[id].dst));
+      end
+    sr_tb_log::measure("removal_allocated_late_flits", real'(removal_late_in + removal_late_out + removal_late_eject),
+                       "flits", "0");
+    `SR_CHECK(removal_late_in == 0, $sformatf("%0d flits reached the removed router after completion", removal_late_in));
+    `SR_CHECK(removal_late_out == 0, $sformatf("%0d flits left the removed router after completion", removal_late_out));
+    `SR_CHECK(removal_late_eject == 0,
+              $sformatf("%0d flits ejected at the removed router after completion", removal_late_eject));
+    `SR_CHECK(lost == 0, $sformatf("%0d packets not to the removed router were lost", lost));
+  endtask
+
   // Flit and error counters of every router after a traffic run
   task automatic test_counters(string name);
     int unsigned nodes[$];
@@ -2346,6 +2650,10 @@ module tb_mesh;
       "three_faulty_nodes": test_three_faulty_nodes();
       "router_reset_alone": test_router_reset_alone(test_name);
       "counters":           test_counters(test_name);
+      "join_8":             test_join(test_name, 8);
+      "join_9":             test_join(test_name, 9);
+      "far_face_turn":      test_far_face_turn();
+      "removal_allocated":  test_removal_allocated();
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
