@@ -154,7 +154,7 @@ package sr_tb_pkg;
     EndDone
   } sr_tb_end_e;
 
-  typedef struct {
+  class sr_tb_change;
     bit          is_link;
     int unsigned node;
     int unsigned port_index;
@@ -167,7 +167,7 @@ package sr_tb_pkg;
     longint      end_from[2];
     int unsigned lowest;           // oldest generation applied so far
     bit          claimed;
-  } sr_tb_change_t;
+  endclass
 
   // Epoch a beats epoch b in the join order of two parts
   function automatic bit epoch_beats(sr_epoch_t a, sr_epoch_t b);
@@ -292,7 +292,7 @@ package sr_tb_pkg;
     longint      end_cycle[MaxNodes*MaxNetPorts];
 
     // Fault changes waiting for the epoch their trigger routers start
-    sr_tb_change_t changes[$];
+    sr_tb_change   changes[$];
     int unsigned   changes_resolved;
     int unsigned   changes_unclaimed;
     bit          node_dead[MaxNodes];             // every link down and NI stopped
@@ -1201,7 +1201,7 @@ package sr_tb_pkg;
               arm_end(i, k, cycle + 2);
     endfunction
 
-    function void apply_change(sr_tb_change_t change, sr_epoch_t epoch);
+    function void apply_change(sr_tb_change change, sr_epoch_t epoch);
       sr_ref_mesh map;
       map = copy_map(epoch_map[epoch]);
       if (change.is_link) map.set_link_down(coords[change.node], sr_port_t'(change.port_index + 1), change.value);
@@ -1269,8 +1269,14 @@ package sr_tb_pkg;
       end
     endfunction
 
-    function void new_change(bit is_link, int unsigned node, int unsigned port_index, bit value);
-      sr_tb_change_t change;
+    function sr_tb_change new_change(bit is_link, int unsigned node, int unsigned port_index, bit value);
+      sr_tb_change change;
+      change = new;
+      change.is_link = is_link;
+      change.node = node;
+      change.port_index = port_index;
+      change.value = value;
+      change.created = cycle;
       change.num_ends = 0;
       for (int k = 0; k < 2; k++) begin
         change.end_node[k] = 0;
@@ -1278,14 +1284,10 @@ package sr_tb_pkg;
         change.end_state[k] = EndWaiting;
         change.end_from[k] = 0;
       end
-      change.claimed = 0;
-      change.is_link = is_link;
-      change.node = node;
-      change.port_index = port_index;
-      change.value = value;
-      change.created = cycle;
       change.lowest = 32'hffff_ffff;
+      change.claimed = 0;
       changes.push_back(change);
+      return change;
     endfunction
 
     function void set_link_fault(int unsigned node, int unsigned port_index, bit down);
@@ -1302,7 +1304,7 @@ package sr_tb_pkg;
         end
 
       // Both ends are triggers, each from its own link_up change
-      new_change(1'b1, node, port_index, down);
+      void'(new_change(1'b1, node, port_index, down));
       index = changes.size() - 1;
       changes[index].num_ends = 2;
       changes[index].end_node[0] = node;
@@ -1318,7 +1320,7 @@ package sr_tb_pkg;
     function void set_node_removed(int unsigned node, bit removed);
       int unsigned index;
       fault_map.set_node_faulty(coords[node], removed);
-      new_change(1'b0, node, 0, removed);
+      void'(new_change(1'b0, node, 0, removed));
       index = changes.size() - 1;
       changes[index].num_ends = 1;
       changes[index].end_node[0] = node;
