@@ -19,7 +19,7 @@ package sr_tb_pkg;
   localparam int unsigned IndexWidth = 8;
   localparam int unsigned HeadPayloadLsb = HeaderWidth;
   localparam int unsigned LinkWindow = 10;  // LinkLatency of both builds
-  localparam int unsigned HeldTriggerWait = 2 * 64;  // two refresh periods
+  localparam int HeldTriggerWait = 2 * 64;  // two refresh periods
 
   // RESULT LOG
 
@@ -1157,12 +1157,12 @@ package sr_tb_pkg;
       known = 0;
       later = 0;
       previous = '0;
-      foreach (run_epoch[node][r])
+      for (int r = 0; r < run_epoch[node].size(); r++)
         if (run_first[node][r] < from) begin
           known = 1;
           previous = run_epoch[node][r];
         end
-      foreach (run_epoch[node][r])
+      for (int r = 0; r < run_epoch[node].size(); r++)
         if (run_last[node][r] >= from) begin
           later = 1;
           if (!known || run_epoch[node][r] != previous) begin
