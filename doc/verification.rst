@@ -594,6 +594,7 @@ M51    input VC             link_down_3d_interior         killed by ``FirstReque
 Not yet done
 ============
 
+- The exact epoch rule of the hop monitor and the tests ``mesh_join_8``, ``mesh_join_9``, ``mesh_far_face_turn`` and ``mesh_removal_allocated`` came last in this version, and most mesh tests have not been run with them. The runs made so far are listed in the README's known issues.
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
 - The layout (``make pnr``) is not set up.
