@@ -397,8 +397,8 @@ The join rule of Joining parts (J1 and J2) and the close of H6 were given, after
    * - K1
      - On a 2x2x3 mesh with every x and y link down, four columns run epochs 14, 2, 6 and 10, and the z = 0 seam links of the ring rise in one cycle. Each seam router starts the neighbor epoch four newer, giving targets 3, 7, 15 and 11. Each router then sees one neighbor as far and leaves it out, and waits in its rounds for the other, around the ring. No router runs again. The order that decides a join is total but not transitive, so three or more parts that meet in a cycle can wait on each other for good.
      - serious
-     - Open. A cycle of parts needs an order of parts that does not wrap, and the sideband word has three reserved bits, too few for such a key. Letting a router with a far port stop waiting for older ports would end the wait, but worked by hand on the symmetric ring each part then starts the epoch of the next and the ring turns without settling. That was not run. Joining parts states the limit as a known hang.
-     - ``label_3d_join_ring`` (xfail): four quarters of the 4x4x4 mesh, four epochs apart around the ring, joined in one cycle. The message model has no ring run.
+     - Open. A cycle of parts needs an order of parts that does not wrap. A candidate rule uses the two reserved bits 62 and 63 of the sideband word as flags, flooded through the kept words of the target epoch: the sender's part labels with a far port, and it waits on a port whose word its target beats. A port whose word shows both flags, is beaten by the target and is numerically larger than it is left out of the rounds like a far port. In a copy of the message model with rings of four parts (epochs 14, 2, 6, 10 and three other sets) and every earlier run, it gave 64,391 states and no error, against a hang without it. It has had no review and is not in the specification or the RTL.
+     - ``label_3d_join_ring`` (xfail): four quarters of the 4x4x4 mesh, four epochs apart around the ring, joined in one cycle. The project's message model has no ring run.
    * - K2
      - Parts at epochs 8 and 0 join. The winning seam router keeps routing into the losing router with that router's stable epoch-1 word and tags the heads 8. The losing router starts epoch 3 for a fault of its own. At its input 8 is newer than its target, so the heads do not count as old, and it runs 3 with them queued, honoring routes made from older labels.
      - serious
@@ -440,7 +440,7 @@ The fixes of K2, K3 and K5 and the rule of K4 were given to one reviewer who had
      - ``label_3d_all_far`` waits for a stepping epoch that the specification does not require. Two halves of the 4x4x4 mesh nine apart join while (1,0,0) loses its other links. If the first word of (2,0,0) on the new link carries its idle epoch 1, seven newer than the target 11 of (1,0,0), that router starts 1 at once, then sees 2 as far, runs 1 and starts 2, and never runs 11. Both orders end in one agreed epoch.
      - minor
      - The bench now checks that the router runs the epoch it labels while its only live port is far, that its target does not move before that run, and that it next starts the far epoch when newer and ``active + 1`` otherwise. A word on ``sideband_o`` describes the sender in the cycle before (Sideband).
-     - ``label_3d_small_all_far`` passes. ``label_3d_all_far`` with the new check has not yet run on the 4x4x4 mesh and stays a known issue.
+     - ``label_3d_small_all_far`` and ``label_3d_all_far`` pass with the new check.
    * - Q2
      - A far word can arise without a join. Router P drains ``a + 1`` held by an old head while its neighbor Q runs it, six triggers take both targets to ``a + 7``, and a link of Q falls, so Q starts ``a + 8``, which P sees as far. P runs ``a + 7`` with Q counted as safe. With (2,2,1), (3,1,1) and (1,2,1) faulty in the 4x4x4 mesh, P = (1,1,1) then advertises its x+ bit in xy+ although P and Q are unsafe there, and until ``a + 8`` drains packets of xy+ can be routed into the dead end and sunk.
      - minor

@@ -35,7 +35,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 - Link-down handling: worms cut at the sender, poisoned tails at the receiver, unsent heads re-routed from their own slots, heads re-routed when every candidate port is down, and a fault record for each packet that occupied the failed link.
 - Node removal, fault map override, and an epoch-change indication that holds ordered injection while routers change epoch.
 - 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, credit-init per VC and for the pool, and a sender-side limit on each VC's share of the pool.
-- Separable VC allocator restricted to the packet's class, separable input-first switch allocator with speculation, age as a priority mask in front of one round-robin arbiter.
+- Separable VC allocator restricted to the packet's class, separable input-first switch allocator with speculation, in which age levels come ahead of round-robin order.
 - Local port with one valid/ready channel per class in each direction and per-class eject queues.
 - APB registers: identity, straps, epoch and labels, link state, fault map override, node removal, fault record queue with pop and overflow count, per-port flit and error counters, interrupt status and enable.
 
@@ -73,36 +73,35 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.410 and 0.423 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +67.7 ps at the slow corner (reconfiguration phase register to a switch allocator output arbiter), hold +1.1 ps at the fast corner, 379,146 cells | `make synth` |
-| clock on ASAP7, 4D build | 1.875 ns | synthesis only: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells | `make synth` |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +126.9 ps at the slow corner (`node_i` to `apb_rsp_o` in the register block), +373.3 ps register to register, hold +1.1 ps at the fast corner, 378,710 cells | `make synth` |
+| clock on ASAP7, 4D build | 1.875 ns | synthesis only, before the switch allocator change of this version: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells. Not yet synthesized with the change | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart, and a link that fails while the target is seven ahead (57,895 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
-`make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (bounded at 20 cycles on a reduced buffer) and that a drained router runs the new epoch in the next cycle (unbounded). All four proofs pass on this version. The proofs, their sizes and run times are in `doc/verification.rst`.
+`make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (unbounded, k-induction at depth 3, on the 32-slot buffer), that a drained router runs the new epoch in the next cycle and completes a removal only when every term of Node removal holds (unbounded), and that an input VC holding a waiting head has it allocated or re-routed within the drain bound `B = R + G` of the specification (unbounded, for allocator grant times G of 16 and 64 cycles). The six proofs took 615 CPU seconds on a loaded machine. The proofs, their sizes and run times are in `doc/verification.rst`.
 
 `make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run in the `.ci/run` above, and 34 were killed. M51 survived its drawn input port test and was killed by `link_down_3d_interior` in a separate run, which its row now names (see `doc/verification.rst`).
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. They were measured on this version.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on this version, the 4D figures on the version before.
 
-The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time, so the budgets of the two units on a path add up to the 1.875 ns period, and the reset is timed from the clock tree step on. No unit has completed its layout yet (see Known issues).
+The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time, so the budgets of the two units on a path add up to the 1.875 ns period, and the reset is timed from the clock tree step on. Which units have completed their layout is in Known issues.
 
 ## Known issues
 
 - The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). Two trials of packet admission, with occupancy caps on the pool and then with the caps and the share limit together, lowered the peak to 0.300 and 0.296 and failed `o1_response_drain`, so admission is not in this version ("Packet admission trial" in `doc/verification.rst`). The length field in the head, its check at the local input and the local input's own testbench came with admission and are not in this version either.
 - With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
-- The turn back at the far face (row `top - 2` of the last plane's inc network) is shown complete by the model's enumeration and accepted by both allocators, but no mesh test makes it happen.
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
-- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, known issue). A fix needs an order of parts that does not wrap, for which the sideband word has no room today. Joins of two parts are tested in the label bench only, and no mesh test joins two parts.
-- `label_3d_all_far` fails: a router whose only live neighbor is far (design review K4) is not seen to run the stepping epoch 11 at router (1,0,0). It is not yet known whether the bench's check or the RTL is wrong.
-- The fixes of K2, K3 and K5 (no lookahead word older than the route epoch, a trigger held while the target is seven ahead, and a new epoch when a word of the active epoch changes) change the architecture and have had no design review of their own. They pass the label bench, the reconfiguration proof, the message model (57,895 states, no error) and every mesh test, but no test makes a trigger in the winning part during a join (K5), and the message model has no lookahead words (K2).
+- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, known issue). A rule with two flags in sideband bits 62 and 63 ended the ring runs of a copy of the message model (rings of four parts, 64,391 states with the two-part joins, no error), but it has been neither reviewed nor written into the specification or the RTL.
+- A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). No test or model run reaches the case.
+- Node removal can report completion and then take a packet: a neighbor's head that loses its allocation when another of its ports goes down falls back to its candidate toward the removed node (design review N1, serious). The assertion `TowardStaysClear` fires in such a run, and no test builds it. A node that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (N2, reported by its cut record), and a `REMOVAL` write in the first cycle after reset, before the router has an epoch, has no stated outcome (N3).
+- Node removal is exact only while each lookahead route is made from a word of its epoch or a newer one. The fallback lookahead word can be older when a neighbor's count drops at a round end (found by reasoning, not by a test), and a route made from it could still name a removed node.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
-- Node removal completes after a quiet window, cannot see a neighbor's allocated head that has not yet left it, and can report completion while an output port still holds unconfirmed records that the controller has not yet taken.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
-- No test brings a neighbor's unstable word to the route computation (design review E10), makes a head leave a held output port for its other candidate (E14) or fills an input port's cut-record queue to its guard (E12). These rules are checked by assertions in every test. The draining clause of E10 (review row H6) is closed and tested in the label bench (`label_3d_drain_restart`, `label_4d_drain_restart`).
-- The monitor of the mesh testbench follows epochs by heuristics. A link that rises at its two ends a few cycles apart around the start of an epoch is counted in that epoch.
+- `ip3d_x_cut_queue_seed1`, `ip3d_y_cut_queue_seed2` and `ip4d_w_cut_queue_seed3` fail their own check that the cut-record guard held a worm back. With the records counted as Fault records states (the one on offer has left the queue), no round of the scenario has a worm to hold back while two records wait behind the one on offer (design review E12). Every cut record is offered with its fields and none is lost.
+- The mesh monitor gives each fault change to the epoch that its trigger routers start, read from their words. A trigger held while the target is seven ahead can give one epoch two sets of labels, and the monitor accepts only one. No mesh test holds a trigger.
 - The local input has no testbench of its own.
-- Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has not yet been run under coverage, so no figure is stated. The `blocked` scenario of the output port bench fails on some seeds in both builds (seeds 9 and 20 in the ordinary build), not yet traced, and its listed seed 14 fails only under coverage.
-- The output port proof is bounded at 20 cycles on a reduced buffer. No proof of drain progress within a bound exists yet.
-- `make pnr` has completed for three units. The crossbar (9,545 cells) and the route computation (568 cells) meet setup and hold at both corners with no DRC violation and no unrouted net. The register block (4,725 cells) meets setup (+95.6 ps WC, +272.7 ps BC) but misses hold by 14.4 ps at the BC corner from `override_q` to `cmd_o`. Those runs took the port budgets against a clock insertion of 150 ps, the register block's tree at the slow corner. The SDC now takes 120 ps, between the fast and slow trees, and the register block has not been run again with it. The other eight units have not completed their layout. The unit port budgets are estimates from the driving logic.
-- The 4D build misses the 1.875 ns clock at synthesis by 123 ps (`make synth`), on paths inside the switch allocator from its crossbar select registers to the last-grant registers of its output arbiters. It has not been fixed.
-- `make gate` has run its reset check from X in Icarus on this version, which passes (a copy of its testbench that never asserts reset reports the unknown outputs), but its mesh test with the netlist at one router has not been run.
+- Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
+- The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered.
+- `make pnr` has passed for the register block (4,714 cells, setup +79.1 ps WC and +249.4 ps BC, hold +12.4 ps WC and +1.6 ps BC, no DRC violation or unrouted net). The crossbar and the route computation passed with the earlier clock insertion of 150 ps and have not completed with the present SDC. The input port misses setup after placement by 254.7 ps, from `va_grant_i` to `sa_req_o`, because the SDC budgets `sa_req_o` at a quarter of the period and the path needs about 442 ps. The other units have not completed their layout.
+- The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
+- `make gate` passes its reset check from X in Icarus, but its mesh test with the netlist at one router has never finished building: Verilator's conversion of the 3D netlist alone took more than 20 minutes and 4 GB.
