@@ -702,11 +702,11 @@ The switch allocator ranks every pair of requesters in each arbiter from their l
 =====  ========  ===========  ================  ==============  ==================================================
 build  cells     area (um2)   setup WC (ps)     hold BC (ps)    worst path
 =====  ========  ===========  ================  ==============  ==================================================
-3D     378,710   51,113       +126.9            +1.1            ``node_i`` to ``apb_rsp_o`` in the register block
+3D     379,166   51,098       +169.7            +1.1            ``node_i`` to ``apb_rsp_o`` in the register block
 4D     n/a       n/a          n/a               n/a             not finished, technology mapping had not ended 90 minutes after the run started
 =====  ========  ===========  ================  ==============  ==================================================
 
-In the 3D build the worst register-to-register path is now +373.3 ps, from a crossbar select register to an input-stage last-grant register of the switch allocator. Before the change it was +67.7 ps. The switch allocator alone, synthesized with its unit port budgets (``syn/run_flow.sh synth sr_pnr_sw_alloc``), went from -129.4 ps (5,602 cells) to +192.1 ps (5,718 cells, 605.4 um2) at the slow corner, with hold +38.5 ps at the fast corner.
+In the 3D build the worst register-to-register path is now +369.6 ps, from a port-up register of the local input to an input-stage last-grant register of the switch allocator. Before the change it was +67.7 ps. The 3D figures are from ``make synth BUILDS=3d`` on this version, node removal change included. With the switch allocator change alone the build gave 378,710 cells and +126.9 ps on the same pin path. The switch allocator alone, synthesized with its unit port budgets (``syn/run_flow.sh synth sr_pnr_sw_alloc``), went from -129.4 ps (5,602 cells) to +192.1 ps (5,718 cells, 605.4 um2) at the slow corner, with hold +38.5 ps at the fast corner.
 
 Gate-level checks
 -----------------
@@ -714,26 +714,29 @@ Gate-level checks
 ``make gate`` takes the 3D netlist of the last ``make synth``. It starts the netlist from X in Icarus and checks that every control output is known after reset, then runs ``mesh_latency_3d`` in Verilator with the netlist as the router at node 21 of the 4x4x4 mesh and RTL routers elsewhere. The netlist is a hierarchical block whose C++ is split into functions of at most 2,000 statements and compiled with ``SR_GATE_BUILD_JOBS`` jobs (default 3).
 
 ==========================  ========================================================================================
-check                       result on the 3D netlist of this version
+check                       result on the 3D netlist of ``make synth BUILDS=3d`` of this version
 ==========================  ========================================================================================
 ``gate_reset``              pass
-``gate_mesh_latency_3d``    not finished: Verilator was still converting the netlist block after 23 minutes, using
-                            4.1 GB, when it was stopped on a machine out of memory. No C++ had been compiled.
+``gate_mesh_latency_3d``    not finished: its three hierarchical blocks were verilated side by side at about 4.5 GB
+                            each, and the build was stopped after 23 minutes to leave the memory to CI. No C++ had
+                            been compiled. An earlier try on the previous netlist was stopped in the same way.
 ==========================  ========================================================================================
 
 Layout
 ------
 
-``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. The figures below come from one ``make pnr`` of the previous version of the RTL, run in three streams on a machine shared with other builds, and read with ``make pnr-report``. Slack is in ps.
+``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. The register block, input port and output port figures below come from one ``make pnr`` of the previous version of the RTL, whose logic in those units is the same apart from the ``toward`` output of the output port, run in three streams on a machine shared with other builds. The switch allocator was laid out again on this version. All were read with ``make pnr-report``. Slack is in ps.
 
 ==============  =======  =========  ==============================================================================
 unit            cells    area um2   result
 ==============  =======  =========  ==============================================================================
 register block  4,714    621.8      pass: setup +79.1 WC and +249.4 BC, hold +12.4 WC and +1.6 BC, reset recovery and
                                     removal met, no DRC violation, no unrouted net, 17.2 minutes
-switch          7,378    595.5      not finished: detailed routing was stopped by the out-of-memory killer after
-allocator                           59 minutes. After global routing setup was -145.1 ps WC (TNS -9,286 ps), from
-                                    ``ovc_credit_i`` through both arbiter stages to a last-grant register
+switch          6,425    643.7      fails hold at the BC corner by 10.8 ps, from an ``st_grant_o`` register to its
+allocator                           output port, with setup +43.7 WC and +265.6 BC, hold +26.3 WC, no DRC violation,
+                                    no unrouted net, 23 minutes. This run is of the present RTL, alone on the machine
+                                    apart from CI. An earlier run of the previous arbiters was stopped by the
+                                    out-of-memory killer with setup -145.1 ps WC after global routing
 input port      n/a      n/a        not finished: the stream was stopped during clock tree synthesis. After detailed
                                     placement setup was -254.7 ps WC (TNS -33,506 ps), from ``va_grant_i`` to
                                     ``sa_req_o``
@@ -741,7 +744,7 @@ output port     n/a      n/a        not run: its stream was stopped before it st
 others          n/a      n/a        crossbar still routing (+167.7 ps WC after global routing), the rest not reached
 ==============  =======  =========  ==============================================================================
 
-The switch allocator run was made with the previous arbiters. The new form gains 321.5 ps at synthesis with the same port budgets (above), but has not been laid out. The input port's worst path is a budget conflict, not a slow circuit. ``sa_req_o`` is budgeted as a register through a few gates (0.25 of the period), but it depends on ``va_grant_i`` (0.15) through about ten gates, so the unit has 188 ps for a path that takes 442 ps after placement. Moving ``sa_req_o`` and the switch allocator's ``req_i`` to a later arrival needs both units run again, and the budget is left as it is in this version.
+The new arbiters of the switch allocator gained 321.5 ps at synthesis with the same port budgets (above) and meet setup after routing. The hold miss is at an output with the SDC's minimum output delay, which the flow's hold repair did not fix. The input port's worst path is a budget conflict, not a slow circuit. ``sa_req_o`` is budgeted as a register through a few gates (0.25 of the period), but it depends on ``va_grant_i`` (0.15) through about ten gates, so the unit has 188 ps for a path that takes 442 ps after placement. Moving ``sa_req_o`` and the switch allocator's ``req_i`` to a later arrival needs both units run again, and the budget is left as it is in this version.
 
 Not yet done
 ============
@@ -749,4 +752,4 @@ Not yet done
 - The exact epoch rule of the hop monitor and the tests ``mesh_join_8``, ``mesh_join_9``, ``mesh_far_face_turn`` and ``mesh_removal_allocated`` came last in this version, and most mesh tests have not been run with them. The runs made so far are listed in the README's known issues.
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
-- The layout (``make pnr``) has completed for the register block only (see Layout above).
+- The layout (``make pnr``) passes for the register block only, and the switch allocator misses hold by 10.8 ps (see Layout above).

@@ -73,7 +73,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | packets lost when a link goes down | only those that occupied the link, each reported | 0 or 1 lost and 0 to 4 poisoned per link-down test, each reported by a record | `make test` (`link_down_3d_*`, `link_down_4d_*`) |
 | one VC streaming alone | stated limit 18 flits per 27 cycles (0.667) | 0.665 flits per cycle | `make test` (`mesh_single_vc_stream`) |
 | 4D, 3x3x3x3, uniform random, both classes | no target | peak 0.410 and 0.423 flits per node per cycle | `make test` (`uniform_4d_seed31`, `uniform_4d_seed32`) |
-| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +126.9 ps at the slow corner (`node_i` to `apb_rsp_o` in the register block), +373.3 ps register to register, hold +1.1 ps at the fast corner, 378,710 cells | `make synth` |
+| clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +169.7 ps at the slow corner (`node_i` to `apb_rsp_o` in the register block), +369.6 ps register to register (local input to a switch allocator last-grant register), hold +1.1 ps at the fast corner, 379,166 cells | `make synth` |
 | clock on ASAP7, 4D build | 1.875 ns | synthesis only, before the switch allocator change of this version: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells. Not yet synthesized with the change | `make synth` |
 
 The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart, and a link that fails while the target is seven ahead (57,895 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
@@ -102,6 +102,6 @@ The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,0
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered.
-- `make pnr` has passed for the register block (4,714 cells, setup +79.1 ps WC and +249.4 ps BC, hold +12.4 ps WC and +1.6 ps BC, no DRC violation or unrouted net). The crossbar and the route computation passed with the earlier clock insertion of 150 ps and have not completed with the present SDC. The input port misses setup after placement by 254.7 ps, from `va_grant_i` to `sa_req_o`, because the SDC budgets `sa_req_o` at a quarter of the period and the path needs about 442 ps. The other units have not completed their layout.
+- `make pnr` has passed for the register block (4,714 cells, setup +79.1 ps WC and +249.4 ps BC, hold +12.4 ps WC and +1.6 ps BC, no DRC violation or unrouted net). The switch allocator (6,425 cells) meets setup at both corners but misses hold by 10.8 ps at the BC corner, from an `st_grant_o` register to its output. The crossbar and the route computation passed with the earlier clock insertion of 150 ps and have not completed with the present SDC. The input port misses setup after placement by 254.7 ps, from `va_grant_i` to `sa_req_o`, because the SDC budgets `sa_req_o` at a quarter of the period and the path needs about 442 ps. The other units have not completed their layout.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
-- `make gate` passes its reset check from X in Icarus, but its mesh test with the netlist at one router has never finished building: Verilator's conversion of the 3D netlist alone took more than 20 minutes and 4 GB.
+- `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
