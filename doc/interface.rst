@@ -1,6 +1,6 @@
-=======================
+========================
 Summerland-RTR interface
-=======================
+========================
 
 Summerland-RTR is one router of a 3D or 4D mesh of up to 16 nodes per dimension. It moves 128-bit flits by wormhole switching between its network ports and the node's network interface (NI), and routes them adaptively with the two-virtual-channel planar-adaptive scheme and the planar-network (PN) fault model of the planar adaptive fault-tolerant routing paper (Sections 3 to 5). This document specifies what is seen at the ports and registers. It is the reference for the transaction-level model and the testbench.
 
@@ -13,7 +13,7 @@ One RTL serves both builds. The configuration struct ``sr_pkg::sr_cfg_t`` select
 build  dimensions  ports                                                planes (ld, hd)
 =====  ==========  ===================================================  ============================
 3D     x y z       local, x+, x-, y+, y-, z+, z- (7)                    P0 = (x, y), P1 = (z, y)
-4D     x y z w     local, x+, x-, y+, y-, z+, z-, w+, w- (9)           P0 = (x, y), P1 = (y, z), P2 = (w, z)
+4D     x y z w     local, x+, x-, y+, y-, z+, z-, w+, w- (9)            P0 = (x, y), P1 = (y, z), P2 = (w, z)
 =====  ==========  ===================================================  ============================
 
 Port 0 is the local port. Port ``1 + 2d`` is the plus direction of dimension ``d`` and port ``2 + 2d`` the minus direction (x = 0, y = 1, z = 2, w = 3). At the top level the network ports are packed into arrays indexed by ``port - 1``.
@@ -36,31 +36,31 @@ Ports
 
 The top is ``sr_router``. Its parameters are ``Cfg`` (``sr_pkg::SrCfg3d`` or ``sr_pkg::SrCfg4d``) and the request and response types ``flit_t`` (``sr_flit_t``), ``credit_t`` (``sr_credit_t``), ``apb_req_t`` and ``apb_rsp_t``. ``N`` below is ``2 * NumDims``.
 
-====================  =====  ======================  ==========================================================
-port                  dir    type                    meaning
-====================  =====  ======================  ==========================================================
-``clk_i``             in     logic                   the only clock, 533 MHz target
-``rst_ni``            in     logic                   asynchronous reset, active low
-``node_i``            in     ``sr_coords_t``         own coordinates, strap, stable out of reset
-``extent_i``          in     ``sr_coords_t``         highest coordinate per dimension (nodes minus one), strap
-``link_up_i``         in     logic [N-1:0]           link controller reports the link up
-``flit_i``            in     ``flit_t [N-1:0]``      flit from the neighbor
-``flit_o``            out    ``flit_t [N-1:0]``      flit to the neighbor, registered
-``credit_i``          in     ``credit_t [N-1:0]``    credits and credit-init from the neighbor
-``credit_o``          out    ``credit_t [N-1:0]``    credits and credit-init to the neighbor, registered
+====================  =====  =========================  ==========================================================
+port                  dir    type                       meaning
+====================  =====  =========================  ==========================================================
+``clk_i``             in     logic                      the only clock, 533 MHz target
+``rst_ni``            in     logic                      asynchronous reset, active low
+``node_i``            in     ``sr_coords_t``            own coordinates, strap, stable out of reset
+``extent_i``          in     ``sr_coords_t``            highest coordinate per dimension (nodes minus one), strap
+``link_up_i``         in     logic [N-1:0]              link controller reports the link up
+``flit_i``            in     ``flit_t [N-1:0]``         flit from the neighbor
+``flit_o``            out    ``flit_t [N-1:0]``         flit to the neighbor, registered
+``credit_i``          in     ``credit_t [N-1:0]``       credits and credit-init from the neighbor
+``credit_o``          out    ``credit_t [N-1:0]``       credits and credit-init to the neighbor, registered
 ``sideband_i``        in     ``sr_sideband_t [N-1:0]``  neighbor's label word
 ``sideband_o``        out    ``sr_sideband_t [N-1:0]``  own label word, registered
-``inject_valid_i``    in     logic [1:0]             NI offers a flit, one channel per class
-``inject_ready_o``    out    logic [1:0]             router takes it
+``inject_valid_i``    in     logic [1:0]                NI offers a flit, one channel per class
+``inject_ready_o``    out    logic [1:0]                router takes it
 ``inject_flit_i``     in     ``sr_local_flit_t [1:0]``  injected flit
-``eject_valid_o``     out    logic [1:0]             router offers a flit, one channel per class
-``eject_ready_i``     in     logic [1:0]             NI takes it
+``eject_valid_o``     out    logic [1:0]                router offers a flit, one channel per class
+``eject_ready_i``     in     logic [1:0]                NI takes it
 ``eject_flit_o``      out    ``sr_local_flit_t [1:0]``  ejected flit
-``epoch_change_o``    out    logic                   epoch-change indication to the NI
-``apb_req_i``         in     ``apb_req_t``           APB request
-``apb_rsp_o``         out    ``apb_rsp_t``           APB response
-``irq_o``             out    logic                   interrupt, level, active high
-====================  =====  ======================  ==========================================================
+``epoch_change_o``    out    logic                      epoch-change indication to the NI
+``apb_req_i``         in     ``apb_req_t``              APB request
+``apb_rsp_o``         out    ``apb_rsp_t``              APB response
+``irq_o``             out    logic                      interrupt, level, active high
+====================  =====  =========================  ==========================================================
 
 Index 0 of the local channel arrays is the request class and index 1 the response class. Every output is driven from a register except ``inject_ready_o``, which is a function of registers only, and ``apb_rsp_o``.
 
@@ -218,16 +218,16 @@ P1 zy, dec     z+ z- on VC1   y- on VC1
 
 4D build:
 
-=============  ============================  ============
-plane, net     ld hops                       hd hops
-=============  ============================  ============
-P0 xy, inc     x+ x- on VC0                  y+ on VC0
-P0 xy, dec     x+ x- on VC1                  y- on VC0
+=============  =============================  ============
+plane, net     ld hops                        hd hops
+=============  =============================  ============
+P0 xy, inc     x+ x- on VC0                   y+ on VC0
+P0 xy, dec     x+ x- on VC1                   y- on VC0
 P1 yz, inc     y+ y- on VC0 (shared with P0)  z+ on VC0
-P1 yz, dec     y+ y- on VC1                  z- on VC0
-P2 zw, inc     w+ w- on VC0                  z+ on VC1
-P2 zw, dec     w+ w- on VC1                  z- on VC1
-=============  ============================  ============
+P1 yz, dec     y+ y- on VC1                   z- on VC0
+P2 zw, inc     w+ w- on VC0                   z+ on VC1
+P2 zw, dec     w+ w- on VC1                   z- on VC1
+=============  =============================  ============
 
 The last plane is P1 in 3D and P2 in 4D. The subnetwork of a packet is its plane and network, numbered ``2 * plane + net`` (xy+ = 0, xy- = 1, then zy+ and zy- in 3D, yz+, yz-, zw+ and zw- in 4D). The hop into the local port uses VC0 of the class.
 
@@ -577,15 +577,15 @@ Ports push records into one queue of ``RecordDepth`` entries in the reconfigurat
 
 A port holds its record until the controller takes it, and the controller takes one record per cycle, serving its record sources in round-robin order. The sources are every input port, the local input included, and every network output port, ``S`` = 13 in the 3D build and 17 in the 4D build. A record offered in cycle ``t`` is taken at the latest in the ``S``-th cycle from ``t`` on in which the router runs no epoch. A record is taken whether or not the queue has room, so a port never waits on a full queue. The epoch-change record enters in the cycle the router runs the epoch, and no port record is taken in that cycle.
 
-================  ========================  ==========================  ==============================
-kind              pushed by                 ``port`` and ``vc``         ``src``, ``dst``, ``tag``
-================  ========================  ==========================  ==============================
+=================  ========================  ==========================  ==============================
+kind               pushed by                 ``port`` and ``vc``         ``src``, ``dst``, ``tag``
+=================  ========================  ==========================  ==============================
 0 routing failure  router that sinks it      input port and input VC     from the header
 1 cut              input VC feeding the cut  output port and output VC   from the header
 2 unconfirmed      output port               output port and output VC   from the header
 3 truncation       receiving input VC        input port and input VC     from the header
 4 epoch change     reconfiguration control   0 and 0                     zero
-================  ========================  ==========================  ==============================
+=================  ========================  ==========================  ==============================
 
 ``epoch`` of a packet record is the router's ``active`` epoch when it is pushed, and of an epoch-change record the epoch that became active.
 

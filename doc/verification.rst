@@ -159,14 +159,14 @@ The ``blocked`` scenario starts right after the drain that ends the first traffi
 
 Seeds 1 to 40 of the scenario were run in both configurations, in the ordinary build and in the coverage build (``COVERAGE=1``), with the test binaries called directly:
 
-=========================  ==========================================  =========================
-build                      before the change                           after the change
-=========================  ==========================================  =========================
-3D, ordinary               39 of 40 pass (seed 2 fails)                40 of 40 pass
-4D, ordinary               37 of 40 pass (seeds 9, 20 and 38 fail)     40 of 40 pass
+=========================  ===========================================  =========================
+build                      before the change                            after the change
+=========================  ===========================================  =========================
+3D, ordinary               39 of 40 pass (seed 2 fails)                 40 of 40 pass
+4D, ordinary               37 of 40 pass (seeds 9, 20 and 38 fail)      40 of 40 pass
 3D, coverage               36 of 40 pass (seeds 1, 11, 27 and 36 fail)  not run
-4D, coverage               37 of 40 pass (seeds 14, 19 and 39 fail)    not run
-=========================  ==========================================  =========================
+4D, coverage               37 of 40 pass (seeds 14, 19 and 39 fail)     not run
+=========================  ===========================================  =========================
 
 Every failure before the change was the share check above. The listed ``out4d_blocked_seed14`` failed only in the coverage build because the two builds drew different random sequences from the same seed, so the same seed built different first traffic. The packet source set a tail's poison bit with ``flit.tail && chance(5)``. In the ordinary build Verilator 5.052 calls ``chance`` for every flit and drops the short circuit, while the coverage build keeps it, because its branch counters split the expression. The two builds therefore consumed a different number of random values per packet from the first packet on. No uninitialized value or race was involved: seed 14 of the 4D ordinary build gives the same output with ``+verilator+rand+reset+0`` and ``+2``, and so does the coverage build. Both benches now draw the poison bit in an ``if`` on the tail flit. The coverage build has not been run again since that change, so it is not yet shown that the two builds now draw the same sequence, and other expressions of the benches may still be evaluated differently.
 
@@ -749,7 +749,6 @@ The new arbiters of the switch allocator gained 321.5 ps at synthesis with the s
 Not yet done
 ============
 
-- The exact epoch rule of the hop monitor and the tests ``mesh_join_8``, ``mesh_join_9``, ``mesh_far_face_turn`` and ``mesh_removal_allocated`` came last in this version, and most mesh tests have not been run with them. The runs made so far are listed in the README's known issues.
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
 - The layout (``make pnr``) passes for the register block only, and the switch allocator misses hold by 10.8 ps (see Layout above).

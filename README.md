@@ -57,7 +57,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` runs the formal proofs and the mutant rows beside the tests. On a clean clone of this version, on 8 cores shared with a synthesis and a layout run, its tests took 2,890 s (10,244 CPU seconds) and ended with 154 passed and 2 failed: `uniform_4d_seed31` and `uniform_4d_seed32` passed the 900 s wall-clock limit of that version. Both passed when run again alone with the same binary (539 s and 528 s), and their limit is now 1,800 s. The whole run took 5,215 s, most of the time past the tests in the mutant rows of the label engine, each of which builds the label bench on one core. It has not been timed on two cores, where the tests alone need about 10,000 CPU seconds.
+`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version, on 8 cores shared with a layout run and, for its first half hour, with a gate-level build that took the machine out of memory. Lint, elaboration and the six proofs passed. The tests took 4,400 s (12,321 CPU seconds) and ended with 165 passed, 3 failed and the 7 known issues below. The three failures were wall-clock time-outs in the out-of-memory period (`link_down_3d_edge` past 900 s, `uniform_4d_seed31` and `uniform_4d_seed32` past 1,800 s), and each passed when run again alone with the same binary (43 s, 366 s and 363 s). The mutant rows had not finished when this version was handed in: the seven that had run were killed. On two cores the tests alone need about 12,300 CPU seconds, so the run there will take well over three hours. This was estimated, not measured.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
