@@ -648,7 +648,7 @@ M22 and M24 to M26 were drawn and left the table before it was committed, and th
 Results
 -------
 
-The rows below were run on the present RTL by ``make mutants`` in one ``.ci/run``, and every row that is not waived was killed. M51 survived its drawn test, ``ip3d_x_random_seed1``, and every other ``ip3d_x`` scenario, because the input port bench never decodes a head outside idle with a candidate port up. It was then run against ``link_down_3d_interior``, where ``FirstRequestOnlyInIdle`` fires, and that test is now named in its row.
+The rows below were run on the present RTL, nine of them by ``make mutants`` in one ``.ci/run`` and the other 26 by ``run_mutants.py`` given their row numbers beside it, and every row that is not waived was killed. The switch allocator no longer uses ``sr_arbiter``, so M11 now stands for the VC allocator, whose arbiters still do. M51 survived its drawn test, ``ip3d_x_random_seed1``, and every other ``ip3d_x`` scenario, because the input port bench never decodes a head outside idle with a candidate port up. It was then run against ``link_down_3d_interior``, where ``FirstRequestOnlyInIdle`` fires, and that test is now named in its row.
 
 =====  ===================  ============================  ============================================================
 row    unit                 test                          result
@@ -661,7 +661,7 @@ M07    VC allocator         alloc3d_random_seed1          killed by ``AllocOnlyF
 M08    VC allocator         alloc3d_random_seed1          killed by ``InputVcOneGrant``
 M09    switch allocator     alloc3d_random_seed1          killed, a switch grant without a credit
 M10    switch allocator     alloc3d_spec_eligible_seed1   killed, a speculative head lost the switch to ineligible heads
-M11    switch allocator     alloc3d_random_seed1          killed by ``GrantWhenRequested``
+M11    VC allocator         alloc3d_random_seed1          killed by ``GrantWhenRequested`` of the VC allocator's arbiter
 M13    input port           ip3d_x_random_seed1           killed by ``PoisonedTailWhileDown``
 M14    input port           ip3d_x_random_seed1           killed, a credit driven during reset
 M15    input port           ip3d_x_random_seed1           killed by ``ReleaseUsedSlot``
