@@ -725,7 +725,7 @@ check                       result on the 3D netlist of ``make synth BUILDS=3d``
 Layout
 ------
 
-``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. The register block, input port and output port figures below come from one ``make pnr`` of the previous version of the RTL, whose logic in those units is the same apart from the ``toward`` output of the output port, run in three streams on a machine shared with other builds. The switch allocator was laid out again on this version. All were read with ``make pnr-report``. Slack is in ps.
+``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. The register block, input port and output port figures below come from one ``make pnr`` of the previous version of the RTL, whose logic in those units is the same apart from the ``toward`` output of the output port, run in three streams on a machine shared with other builds. The switch allocator, the crossbar and the route computation were laid out on this version. All were read with ``make pnr-report``. Slack is in ps.
 
 ==============  =======  =========  ==============================================================================
 unit            cells    area um2   result
@@ -741,7 +741,11 @@ input port      n/a      n/a        not finished: the stream was stopped during 
                                     placement setup was -254.7 ps WC (TNS -33,506 ps), from ``va_grant_i`` to
                                     ``sa_req_o``
 output port     n/a      n/a        not run: its stream was stopped before it started
-others          n/a      n/a        crossbar still routing (+167.7 ps WC after global routing), the rest not reached
+crossbar        9,543    888.2      pass on this version: setup +173.6 WC and +330.5 BC, hold +87.2 WC and +53.8 BC,
+                                    no DRC violation, no unrouted net, 57.1 minutes
+route           568      50.8       pass on this version: setup +218.0 WC and +610.2 BC, hold +92.2 WC and +53.0 BC,
+computation                         no DRC violation, no unrouted net, 3.8 minutes
+others          n/a      n/a        not run on either version
 ==============  =======  =========  ==============================================================================
 
 The new arbiters of the switch allocator gained 321.5 ps at synthesis with the same port budgets (above) and meet setup after routing. The hold miss is at an output with the SDC's minimum output delay, which the flow's hold repair did not fix. The input port's worst path is a budget conflict, not a slow circuit. ``sa_req_o`` is budgeted as a register through a few gates (0.25 of the period), but it depends on ``va_grant_i`` (0.15) through about ten gates, so the unit has 188 ps for a path that takes 442 ps after placement. Moving ``sa_req_o`` and the switch allocator's ``req_i`` to a later arrival needs both units run again, and the budget is left as it is in this version.
@@ -751,4 +755,4 @@ Not yet done
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
-- The layout (``make pnr``) passes for the register block only, and the switch allocator misses hold by 10.8 ps (see Layout above).
+- The layout (``make pnr``) passes for the register block, the crossbar and the route computation, the switch allocator misses hold by 10.8 ps, and the other seven units have not completed (see Layout above).

@@ -102,6 +102,6 @@ The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,0
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered.
-- `make pnr` has passed for the register block (4,714 cells, setup +79.1 ps WC and +249.4 ps BC, hold +12.4 ps WC and +1.6 ps BC, no DRC violation or unrouted net). The switch allocator (6,425 cells) meets setup at both corners but misses hold by 10.8 ps at the BC corner, from an `st_grant_o` register to its output. The crossbar and the route computation passed with the earlier clock insertion of 150 ps and have not completed with the present SDC. The input port misses setup after placement by 254.7 ps, from `va_grant_i` to `sa_req_o`, because the SDC budgets `sa_req_o` at a quarter of the period and the path needs about 442 ps. The other units have not completed their layout.
+- `make pnr` has passed for three units: the register block (4,714 cells, setup +79.1 ps WC and +249.4 ps BC, hold +12.4 ps WC and +1.6 ps BC, no DRC violation or unrouted net). The switch allocator (6,425 cells) meets setup at both corners but misses hold by 10.8 ps at the BC corner, from an `st_grant_o` register to its output. The crossbar (9,543 cells, setup +173.6 ps WC, hold +53.8 ps BC) and the route computation (568 cells, setup +218.0 ps WC, hold +53.0 ps BC) pass on this version with no DRC violation or unrouted net. The input port misses setup after placement by 254.7 ps, from `va_grant_i` to `sa_req_o`, because the SDC budgets `sa_req_o` at a quarter of the period and the path needs about 442 ps. The other units have not completed their layout.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
 - `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
