@@ -2283,9 +2283,10 @@ module tb_mesh;
     return coord_of(n, NumDims - 1) < Radix / 2;
   endfunction
 
-  // Every router of each part idle on one epoch of its part, its words
-  // showing the same epoch, for 300 cycles
-  task automatic wait_parts(longint budget, output sr_epoch_t low_epoch, output sr_epoch_t high_epoch);
+  // Every router idle on one epoch of its group, its words showing that epoch, for hold
+  // cycles in a row. With split set each part is a group of its own, else the whole mesh.
+  task automatic wait_settled(bit split, longint budget, int unsigned hold, string failure,
+                              output sr_epoch_t low_epoch, output sr_epoch_t high_epoch);
     longint start;
     longint since;
     start = cycle;
@@ -2294,38 +2295,14 @@ module tb_mesh;
       bit settled;
       settled = 1;
       low_epoch = run_epoch[0];
-      high_epoch = run_epoch[node_count - 1];
+      high_epoch = split ? run_epoch[node_count - 1] : low_epoch;
       for (int n = 0; n < node_count; n++)
         if (run_epoch[n] != (low_part(n) ? low_epoch : high_epoch) || env.advertised[n] != run_epoch[n] ||
             !env.calm_now[n])
           settled = 0;
       if (settled) begin
         if (since < 0) since = cycle;
-        if (cycle - since >= 300) break;
-      end else begin
-        since = -1;
-      end
-      if (cycle - start > budget)
-        sr_tb_log::fail($sformatf("parts not settled on one epoch each %0d cycles after cycle %0d", budget, start));
-      wait_cycles(1);
-    end
-  endtask
-
-  // Every router idle on one epoch for 200 cycles, the cycle of the last run returned
-  task automatic wait_joined(longint budget, output sr_epoch_t epoch, output longint last_run);
-    longint start;
-    longint since;
-    start = cycle;
-    since = -1;
-    forever begin
-      bit joined;
-      joined = 1;
-      epoch = run_epoch[0];
-      for (int n = 0; n < node_count; n++)
-        if (run_epoch[n] != epoch || env.advertised[n] != epoch || !env.calm_now[n]) joined = 0;
-      if (joined) begin
-        if (since < 0) since = cycle;
-        if (cycle - since >= 200) break;
+        if (cycle - since >= hold) break;
       end else begin
         since = -1;
       end
@@ -2333,12 +2310,24 @@ module tb_mesh;
         int unsigned shown;
         shown = 0;
         for (int n = 0; n < node_count; n++)
-          if (run_epoch[n] != run_epoch[0] && shown++ < 8)
+          if (run_epoch[n] != (low_part(n) ? low_epoch : high_epoch) && shown++ < 8)
             $display("router %s runs epoch %0d, advertises %0d", env.node_str(n), run_epoch[n], env.advertised[n]);
-        sr_tb_log::fail($sformatf("parts not on one epoch %0d cycles after the join", budget));
+        sr_tb_log::fail(failure);
       end
       wait_cycles(1);
     end
+  endtask
+
+  // Every router of each part on one epoch of its part for 300 cycles
+  task automatic wait_parts(longint budget, output sr_epoch_t low_epoch, output sr_epoch_t high_epoch);
+    wait_settled(1, budget, 300, $sformatf("parts not settled on one epoch each %0d cycles after cycle %0d", budget, cycle),
+                 low_epoch, high_epoch);
+  endtask
+
+  // Every router on one epoch for 200 cycles, the cycle of the last run returned
+  task automatic wait_joined(longint budget, output sr_epoch_t epoch, output longint last_run);
+    sr_epoch_t same;
+    wait_settled(0, budget, 200, $sformatf("parts not on one epoch %0d cycles after the join", budget), epoch, same);
     last_run = 0;
     for (int n = 0; n < node_count; n++) if (run_cycle[n] > last_run) last_run = run_cycle[n];
   endtask
