@@ -44,9 +44,15 @@ set arrival(crossbar) 0.75 ;# crossbar AND-OR mux on top of the buffer read
 # the bus master or the neighbor router, with a quarter period for the pad
 # and package wiring. The shortest external delay is a fast-corner
 # clock-to-output for inputs and no margin for outputs.
-set pin_delay  0.25
-set input_min  20
-set output_min 0
+set pin_delay      0.25
+set input_min      20
+set pin_output_min 0
+
+# A signal between two units has one earliest arrival as well. The receiving
+# unit takes it as its input minimum, so the sending unit must hold its
+# output at least that long, which is an output minimum of minus the same
+# value. The two hold checks of a path then add up as the setup budgets do.
+set unit_output_min [expr {-$input_min}]
 
 set constrained_ports {}
 
@@ -70,11 +76,14 @@ proc input_at {fraction names} {
   }
 }
 
-proc output_by {fraction names} {
+proc output_by {fraction names {min_delay {}}} {
+  if {$min_delay eq {}} {
+    set min_delay $::unit_output_min
+  }
   foreach name $names {
     set ports [unit_ports $name]
     set_output_delay -max [expr {$::clk_period * $fraction}] -clock port_clock $ports
-    set_output_delay -min $::output_min -clock port_clock $ports
+    set_output_delay -min $min_delay -clock port_clock $ports
   }
 }
 
@@ -92,7 +101,7 @@ proc pin_inputs {names} {
 }
 
 proc pin_outputs {names} {
-  output_by $::pin_delay $names
+  output_by $::pin_delay $names $::pin_output_min
 }
 
 proc data_ports {ports} {
