@@ -476,8 +476,8 @@ The completion rule of Node removal and the ``toward`` bit of Sideband were give
    * - N3
      - ``REMOVAL`` bit 0 is written in the first cycle after reset, before the router has an epoch. The specification does not say whether that change is held. If it is dropped, the router runs its adopted epoch without ``removal`` and the removal never completes.
      - minor
-     - Open. A command change before the router has an epoch should be held and start the adopted epoch plus one.
-     - None.
+     - Fault control states the outcome: a change of the command before the router has an epoch is no trigger, and the epoch the router joins is started with it, so the router advertises removal in that epoch and completes the removal. The RTL already behaved so.
+     - None. No test writes ``REMOVAL`` before the router has an epoch.
    * - N4
      - After completion a link falls elsewhere. The node runs the new epoch and pushes an epoch-change record, while the rule says that no record of the node is still to come.
      - minor

@@ -40,7 +40,7 @@ The top is ``sr_router``. Its parameters are ``Cfg`` (``sr_pkg::SrCfg3d`` or ``s
 port                  dir    type                       meaning
 ====================  =====  =========================  ==========================================================
 ``clk_i``             in     logic                      the only clock, 533 MHz target
-``rst_ni``            in     logic                      asynchronous reset, active low
+``rst_ni``            in     logic                      reset, active low, asserted asynchronously and released synchronously to ``clk_i`` by a reset synchronizer outside the block
 ``node_i``            in     ``sr_coords_t``            own coordinates, strap, stable out of reset
 ``extent_i``          in     ``sr_coords_t``            highest coordinate per dimension (nodes minus one), strap
 ``link_up_i``         in     logic [N-1:0]              link controller reports the link up
@@ -186,7 +186,7 @@ The NI side has one valid and ready channel per class in each direction. A block
 - Ejection: a flit is delivered in a cycle where ``eject_valid_o`` and ``eject_ready_i`` are both high. Each class carries one packet at a time from head to tail, so flits of two packets of one class never interleave.
 - ``eject_flit_o`` holds its value while ``eject_valid_o`` is high and ``eject_ready_i`` is low.
 
-An injected packet must not exceed the buffer, which the router enforces by holding ``inject_ready_o`` low. The local input has no pin register: the local route is computed in the cycle the flit is taken.
+An injected packet can be longer than the buffer, and ``inject_ready_o`` paces its flits. The local input has no pin register: the local route is computed in the cycle the flit is taken.
 
 Ordering
 --------
@@ -288,7 +288,7 @@ The route offers the candidates and the router chooses among them when the head 
 
 - With ``equal`` clear, candidate 0 is preferred and candidate 1 is taken only when candidate 0's output VC is not free.
 - An output VC is free when no packet holds it, its port's link was up in the cycle before, its port is in use (see Sideband), and its port is not held for unconfirmed records (see Link down at the sender). A held port whose link is up still counts as up (see Heads and epochs).
-- With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
+- With ``equal`` set, either candidate whose output VC is free can be taken. At decode the preferred candidate alternates between such heads of one input port, decoded or re-routed, and the local input is one port for both classes. In every cycle the head then waits, the preference for the next cycle moves to the other candidate when that one ranks higher, where an output VC that is free with a credit ranks above one that is only free, and that one above the rest. On equal ranks the preference stays. VC allocation and the speculative switch request use the preference of the cycle.
 - An ordered packet waits for candidate 0.
 - While the phase is not idle, a candidate whose next-hop route (computed for that port as usual) is a failure is not taken, unless the head has already been re-routed at this router. A head left with no candidate whose port is up and whose next-hop route is not a failure is treated as a head whose every candidate port is down (see Heads and epochs), so it is re-routed once the new labels are stable. A head in idle, and a head already re-routed here, is forwarded on its candidates as they are, and a failure is sunk by the next router. The rule therefore re-routes a head at most once per router and never holds one for good.
 
@@ -341,7 +341,7 @@ field          bits    meaning
 
 Every field but ``toward`` is the same in the words a router sends on all its ports. In the word sent on port ``q``, ``toward`` is set while output port ``q`` is in use, that is while any of these holds:
 
-- an output VC of port ``q`` is held by a packet,
+- an output VC of port ``q`` has been held by a packet since the cycle before (from the second cycle after its VC allocation),
 - the output register of port ``q`` holds a flit,
 - a tail was sent on port ``q`` in one of the ``LinkLatency + LinkSkew`` cycles before this one (a filled history slot, see Link down at the sender),
 - port ``q`` holds unconfirmed records that the controller has not yet taken.
@@ -375,7 +375,7 @@ A received word of an epoch older than the route epoch is never taken as a looka
 
 A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
-Labeling works in rounds. A round ends when a word of the target epoch has been kept from every port whose link is up since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one, and the diameter. A port whose last word is far (see Joining parts) is left out of both, so a router whose every live neighbor is far ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
+Labeling works in rounds. A round ends in the first cycle in which, on every port whose ``link_up_i`` was high in the cycle before, a word of the target epoch has been received since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one (a live neighbor with no kept word of the target epoch counts as zero), and the diameter. A port whose last word is far (see Joining parts) is left out of both, so a router whose every live neighbor is far ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================
@@ -493,7 +493,7 @@ Epoch-change indication
 After reset
 -----------
 
-A router leaving reset has no epoch. It takes the first word on any live link as its epoch and labels it, and its local input takes no head until it has run that epoch. A router that has no live link for ``4 * RefreshPeriod`` cycles after reset runs epoch 0 alone.
+A router leaving reset has no epoch. It takes the first word on any live link as its epoch and labels it, and its local input takes no head until it has run that epoch. A router that still has no epoch ``4 * RefreshPeriod`` cycles after reset starts epoch 0 and labels it like any epoch, so with no live link it runs it once its count reaches the diameter, one round per cycle.
 
 A router without an epoch sends no word, so in a mesh that leaves reset together nobody would send first. A router therefore also starts epoch 0 when it has received no word in ``2 * RefreshPeriod`` cycles during which at least one of its links was up, and labels it with its neighbors like any epoch. A neighbor that holds an epoch sends on a link within ``RefreshPeriod`` cycles of the link coming up, so a router that joins a running mesh hears it before this limit.
 
@@ -527,7 +527,7 @@ Let ``d`` be the first cycle in which ``link_up_i`` is low. When at least one sl
 Link down at the receiver
 -------------------------
 
-In the first cycle in which ``link_up_i`` of an input port is low, every input VC of the port that holds a packet whose tail has not arrived gets a poisoned tail. It is sent after the last flit received, as a tail flit with ``poison`` set and zero data, and follows the packet to the NI. It needs no buffer slot, so it is sent even when the VC holds no flit. One truncation record is pushed per such packet. A packet that is already being sunk stops without a poisoned tail or a second record.
+In the first cycle in which ``link_up_i`` of an input port is low, every input VC of the port that holds a packet whose tail has not arrived gets a poisoned tail. It is sent after the last flit received, as a tail flit with ``poison`` set and zero data, and follows the packet to the NI. It needs no buffer slot, so it is sent even when the VC holds no flit. One truncation record is pushed per such packet. A packet that is already being sunk stops without a poisoned tail or a second record. A packet counts as being sunk here when its head was decoded as a routing failure in or before the first cycle in which ``link_up_i`` is low, or when its output port went down at least one cycle before its input link.
 
 A head whose tail has not arrived when its link falls is truncated in the same way, whether or not it has been allocated.
 
@@ -536,7 +536,7 @@ The poisoned tail is read through the switch like any flit of its VC, and return
 Node removal
 ------------
 
-Setting the removal command (``REMOVAL`` bit 0) starts an epoch, and the router sets ``removal`` in the words of every epoch it starts while the command is set. Its neighbors then count it as faulty and route around it. Its local input takes no new head (a packet already started completes), and it keeps forwarding everything it holds. Clearing the command ends the removal and starts another epoch.
+Setting the removal command (``REMOVAL`` bit 0) starts an epoch, and the router sets ``removal`` in the words of every epoch it starts while the command is set. Its neighbors then count it as faulty and route around it. Its local input takes no new head from the third cycle after the access phase of the write that sets the command (a packet already started completes), and it keeps forwarding everything it holds. Clearing the command ends the removal and starts another epoch.
 
 The removal is complete in the first cycle ``c`` in which all of these hold:
 
@@ -553,7 +553,7 @@ The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 f
 Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
 
 - A neighbor no longer routes to the node once it runs an epoch started while the command was set. Its labels of such an epoch are stable only after it has kept the node's word of that epoch, because a round needs a word from every live port, and that word advertises removal. So the node's ``usable`` and ``alive`` bits are clear in every word the neighbor advertises for that epoch or for a later one while the command is set, and no route made from those words names the node. The neighbor runs the epoch only after no input VC holds an unallocated head of an older epoch (see Heads and epochs), so each head routed under older labels was allocated before the run, or re-routed. A head that reaches the neighbor later with an older epoch is re-routed there from the neighbor's own word. Every other head carries a route made from a word of the neighbor of the head's epoch or a newer one (see Heads and epochs), so it does not name the node either.
-- Hence no output VC toward the node is allocated in the cycle of the run or after it. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run and is shown as a held output VC. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
+- Hence no output VC toward the node is allocated in the cycle of the run or after it. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run, so it shows as a held output VC in every word built after the run. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
 - ``toward`` clear in the word built in cycle ``t`` means that no flit was on the neighbor's pins toward the node in cycles ``t - LinkLatency - LinkSkew`` to ``t``, and that no output VC toward it is held. Each flit reaches the node's pins within ``LinkLatency`` cycles, so every flit the neighbor sent on the link was at the node's pins by ``t - LinkSkew``, and is inside the node (input register, buffer, a later port or an eject queue) or has left it before the word is received. The empty terms then cover it. The rule needs no bound on sideband latency.
 - The node's own output ports are not in use, so every flit it sent reached the neighbor at least ``LinkSkew`` cycles before ``c``, and a link that falls after ``c`` finds no worm to cut and no tail to report as unconfirmed.
 - A waiting head at the neighbor is not shown in ``toward``. Before the run it cannot count, because the neighbor's words show ``settled`` zero, and after the run it cannot be allocated toward the node. The rule therefore needs no quiet window and no count of queued heads.
@@ -616,6 +616,8 @@ Reset
 =====
 
 While ``rst_ni`` is low the router drives no flit, credit or sideband valid and ``inject_ready_o`` is low. Buffered packets are lost, and no router can report them. The neighbors' link controllers see the link drop and handle it as a link down. After reset the router sends credit-init on every port whose link is up and joins the epoch of its neighbors (see After reset). Its local port takes no head until the router has run that epoch. Only this router's state is reset. Its neighbors see a link down and later a link up on the links to it, and each starts an epoch for each change.
+
+The NI must see ``rst_ni``. A reset ends every packet at the local port: after it the NI starts each injection channel with a head and drops the rest of a packet it was injecting, and a packet it was receiving ends without its tail and is lost.
 
 Registers
 =========
@@ -692,7 +694,7 @@ Fault control
 
 Software marks a neighbor faulty by setting its ``OVERRIDE`` bit. A write that changes the value is a local trigger (see Epoch phases), and the labels of the epoch it starts treat the marked neighbors as faulty. A write of the value already held is no trigger.
 
-Setting ``REMOVAL`` bit 0 starts the node removal (see Node removal). Bit 1 reads one from the time the removal is complete until the command is cleared, and it falls together with bit 0, so the transfer after a clear reads both as zero. A write of the command value already held changes nothing.
+Setting ``REMOVAL`` bit 0 starts the node removal (see Node removal). Bit 1 reads one from the time the removal is complete until the command is cleared, and it falls together with bit 0, so the transfer after a clear reads both as zero. A write of the command value already held changes nothing. A change of the command before the router has an epoch, as in the first cycle after reset, is no trigger, and the epoch the router joins is started with it.
 
 Records and counters
 --------------------
