@@ -50,13 +50,16 @@ def parse_tests(builds):
         name, build, rest = words[0], words[1], words[2:]
         if build not in builds:
             sys.exit(f"{path}:{number}: unknown build {build}")
-        xfail = "xfail" in rest
+        xfail = None
         timeout = DEFAULT_TIMEOUT
         plusargs = []
         for word in rest:
-            if word == "xfail":
-                continue
-            if word.startswith("timeout="):
+            if word == "xfail" or word.startswith("xfail="):
+                # A mark excuses one named check, so a bare one is refused
+                xfail = word.split("=", 1)[1] if "=" in word else ""
+                if not re.fullmatch(r"\w+", xfail):
+                    sys.exit(f"{path}:{number}: a mark names the one check it excuses, as xfail=<check>")
+            elif word.startswith("timeout="):
                 timeout = int(word.split("=", 1)[1])
             else:
                 plusargs.append(word)
@@ -162,27 +165,60 @@ def run_one(test):
         data = os.path.join(BUILD, "coverage", f"{test['name']}.dat")
         command.append(f"+verilator+coverage+file+{data}")
     start = time.time()
-    reason = ""
     code, cpu = run_counted(command, log, "w", test["timeout"])
-    if code is None:
-        reason = f"wall-clock time-out after {test['timeout']} s"
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = (code == 0 and f"TEST PASS {test['name']}" in text
-              and "TEST FAIL" not in text and "%Error" not in text)
-    if not passed and not reason:
-        match = re.search(r"TEST FAIL.*", text)
-        error = re.search(r"%Error.*", text)
-        if match:
-            reason = match.group(0)
-        elif error:
-            reason = error.group(0)
-        elif code != 0:
-            reason = f"exit code {code}"
-        else:
-            reason = "no TEST PASS line"
+    status, reason = judge(test, code, text)
     measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
-    return test, passed, reason, time.time() - start, cpu, measures
+    return test, status, reason, time.time() - start, cpu, measures
+
+
+# Lines by which a testbench or the simulator reports a failure
+FAILURE_LINE = re.compile(r"TEST FAIL|CHECK FAILED|%Error|%Fatal")
+# A named check puts its name in brackets at the head of its reason
+NAMED_FAIL = re.compile(r"^TEST FAIL \S+: (?:seed \d+ )?cycle \d+:? \[(\w+)\] ")
+# What Verilator prints for the testbench's own $fatal after its TEST FAIL line
+FATAL_ECHO = re.compile(r"^(?:\[\d+\] )?%Fatal: \S+: Assertion failed in ")
+STOP_ECHO = re.compile(r"^%Error: \S+: Verilog \$stop$")
+FATAL_EXIT = 1
+
+
+def judge(test, code, text):
+    """PASS, KNOWN or FAIL with its reason. A marked test counts as KNOWN only when it ran to
+    its own $fatal and every failure it reported is the one named check of its mark."""
+    if code is None:
+        return "FAIL", f"wall-clock time-out after {test['timeout']} s"
+    lines = text.splitlines()
+    failures = [(index, line) for index, line in enumerate(lines) if FAILURE_LINE.search(line)]
+    if code == 0 and f"TEST PASS {test['name']}" in text and not failures:
+        return "PASS", ""
+
+    if failures:
+        reason = failures[0][1].strip()
+    elif code != 0:
+        reason = f"exit code {code}"
+    else:
+        reason = "no TEST PASS line"
+    if not test["xfail"]:
+        return "FAIL", reason
+
+    # The named failure must be the first and only report, followed by nothing but the
+    # simulator's echo of the testbench's $fatal
+    mark = test["xfail"]
+    excused = f"{reason} (the mark excuses only [{mark}])"
+    named = [index for index, line in failures if (NAMED_FAIL.match(line) or [None, None])[1] == mark]
+    if not named:
+        return "FAIL", excused
+    if code != FATAL_EXIT:
+        return "FAIL", f"{reason}, then exit code {code}"
+    first = named[0]
+    echoes = failures[1:]
+    if failures[0][0] != first or not echoes or echoes[0][0] != first + 1 or not FATAL_ECHO.match(echoes[0][1]):
+        return "FAIL", excused
+    for index, line in echoes[1:]:
+        if not STOP_ECHO.match(line):
+            return "FAIL", f"{line.strip()} (after the named failure [{mark}])"
+    return "KNOWN", lines[first].strip()
 
 
 def cycles_of(test):
@@ -339,18 +375,20 @@ def main():
                             failed += 1
                     continue
                 running -= 1
-                test, ok, reason, seconds, cpu, found = result
+                test, status, reason, seconds, cpu, found = result
                 cpu_total += cpu
                 seconds_of[test["name"]] = seconds
-                measures += found
-                if ok:
+                if status == "PASS":
                     passed += 1
+                    measures += found
                     note = " (listed as a known issue, now passing)" if test["xfail"] else ""
                     print(f"PASS  {test['name']} {seconds:.0f}s, {cpu:.0f}s CPU{note}", flush=True)
-                elif test["xfail"]:
+                elif status == "KNOWN":
                     known += 1
+                    measures += found
                     print(f"KNOWN {test['name']}: {reason} {seconds:.0f}s", flush=True)
                 else:
+                    # Figures of a run that failed are not stated, its log keeps them
                     failed += 1
                     print(f"FAIL  {test['name']}: {reason} {seconds:.0f}s", flush=True)
 
@@ -368,7 +406,7 @@ def main():
     print(f"wall time {time.time() - started:.0f}s, {cpu_total:.0f}s CPU, "
           f"{jobs} jobs on {cores} cores")
     if known:
-        print(f"{known} known-issue tests still fail (see the README)")
+        print(f"{known} known-issue tests failed only their named check (see the README)")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 

@@ -1223,7 +1223,7 @@ module tb_mesh;
   task automatic test_uniform(string name, longint warmup, longint window, int unsigned ordered_pct,
                               string unit, real target);
     real loads[8] = '{0.20, 0.30, 0.40, 0.45, 0.50, 0.55, 0.60, 0.70};
-    real accepted;
+    real accepted[8];
     real offered;
     real peak;
     real peak_load;
@@ -1250,24 +1250,26 @@ module tb_mesh;
       wait_cycles(warmup + window);
       drain(60000);
 
-      accepted = real'(env.window_flits) / real'(NumNodes * window);
+      accepted[i] = real'(env.window_flits) / real'(NumNodes * window);
       offered = real'(env.window_offered) / real'(NumNodes * window);
       $display("load %0.2f: offered %0.4f accepted %0.4f, delivered %0d packets, mean latency %0.1f, worst %0d cycles",
-               loads[i], offered, accepted, env.delivered_packets,
+               loads[i], offered, accepted[i], env.delivered_packets,
                real'(env.latency_sum) / real'(env.delivered_packets), env.latency_max);
-      sr_tb_log::measure($sformatf("%s_accepted_%0.2f", name, loads[i]), accepted, unit, "none");
-      if (accepted > peak) begin
-        peak = accepted;
+      if (accepted[i] > peak) begin
+        peak = accepted[i];
         peak_load = loads[i];
       end
     end
     finish_checks();
 
+    // The figures are stated only once the drains and the checks of the whole sweep have passed
+    foreach (loads[i])
+      sr_tb_log::measure($sformatf("%s_accepted_%0.2f", name, loads[i]), accepted[i], unit, "none");
     $display("peak accepted %0.4f at offered load %0.2f", peak, peak_load);
     if (target > 0.0) begin
       sr_tb_log::measure({name, "_throughput"}, peak, unit, $sformatf("%0.2f", target));
       `SR_CHECK(peak >= target,
-                $sformatf("peak accepted throughput %0.4f of the bisection bound, target %0.2f", peak,
+                $sformatf("[throughput] peak accepted throughput %0.4f of the bisection bound, target %0.2f", peak,
                           target));
     end else begin
       sr_tb_log::measure({name, "_throughput"}, peak, unit, "none");
@@ -2038,7 +2040,7 @@ module tb_mesh;
     real         loads[8] = '{0.20, 0.30, 0.40, 0.45, 0.50, 0.55, 0.60, 0.70};
     int unsigned nodes[$];
     int unsigned live;
-    real         accepted;
+    real         accepted[8];
     real         peak;
     real         peak_load;
     longint      took;
@@ -2076,20 +2078,24 @@ module tb_mesh;
         if (cycle - start > 60000) sr_tb_log::fail("drain after a load point did not finish in 60000 cycles");
         wait_cycles(1);
       end
-      accepted = real'(env.window_flits) / real'(live * window);
+      accepted[i] = real'(env.window_flits) / real'(live * window);
       $display("load %0.2f: offered %0.4f accepted %0.4f per live node, delivered %0d packets", loads[i],
-               real'(env.window_offered) / real'(live * window), accepted, env.delivered_packets);
-      sr_tb_log::measure($sformatf("three_faulty_nodes_3d_accepted_%0.2f", loads[i]), accepted,
-                         "of_bisection_bound", "none");
-      if (accepted > peak) begin
-        peak = accepted;
+               real'(env.window_offered) / real'(live * window), accepted[i], env.delivered_packets);
+      if (accepted[i] > peak) begin
+        peak = accepted[i];
         peak_load = loads[i];
       end
     end
+    fault_finish("three_faulty_nodes_3d", nodes);
+
+    // Stated only after the lost packets, records and counters have been checked
+    foreach (loads[i])
+      sr_tb_log::measure($sformatf("three_faulty_nodes_3d_accepted_%0.2f", loads[i]), accepted[i],
+                         "of_bisection_bound", "none");
     $display("peak accepted %0.4f at offered load %0.2f", peak, peak_load);
     sr_tb_log::measure("three_faulty_nodes_3d_throughput", peak, "of_bisection_bound", "0.45");
-    fault_finish("three_faulty_nodes_3d", nodes);
-    `SR_CHECK(peak >= 0.45, $sformatf("peak accepted throughput %0.4f of the bisection bound, target 0.45", peak));
+    `SR_CHECK(peak >= 0.45, $sformatf("[throughput] peak accepted throughput %0.4f of the bisection bound, target 0.45",
+                                      peak));
   endtask
 
   // SINGLE ROUTER RESET TESTS

@@ -1940,7 +1940,7 @@ module tb_input_port
                      guard_stalls);
             $display("%s: switch requests past the guard with 2, 3 and 4 records waiting: %0d, %0d, %0d, %0d of them with two waiting besides the one on offer",
                      test_name, guard_passed[2], guard_passed[3], guard_passed[4], guard_passed_queued);
-            check(rounds_cut >= 30 && rounds_guard >= 20 && guard_stalls > 0, "too few cut rounds that reached the guard");
+            check(rounds_cut >= 30 && rounds_guard >= 20 && guard_stalls > 0, "[guard_reach] too few cut rounds that reached the guard");
           end else if (scenario == "unused_port") begin
             $display("%s: %0d heads decoded with every candidate port out of use, %0d where the zero word gives another next-hop route",
                      test_name, rounds_unused, rounds_zero_differs);

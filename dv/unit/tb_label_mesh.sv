@@ -1126,12 +1126,12 @@ module tb_label_mesh
       forever begin
         if (converged(why)) break;
         if (cycle - since > bound) dump_state();
-        if (cycle - since > bound) fail($sformatf("%s: not every router runs one epoch %0d cycles after the last change (%s)",
+        if (cycle - since > bound) fail($sformatf("[run_bound] %s: not every router runs one epoch %0d cycles after the last change (%s)",
                                                   what, cycle - since, why));
         step();
       end
       run_at = cycle - since;
-      check(run_at <= bound, $sformatf("%s: new epoch run after %0d cycles, bound %0d", what, run_at, bound));
+      check(run_at <= bound, $sformatf("[run_bound] %s: new epoch run after %0d cycles, bound %0d", what, run_at, bound));
       if (run_at > worst_run) worst_run = run_at;
       forever begin
         if (settled_all()) break;
