@@ -4,6 +4,19 @@ Verification
 
 The testbench is written in SystemVerilog classes and runs in Verilator 5.052. The reference model and every test were written from ``doc/interface.rst`` by engineers who did not read the RTL bodies. Where the model and the RTL disagreed, the specification decided which one was changed, and the specification was extended wherever it turned out silent. ``make test`` builds every testbench and runs every test listed in ``dv/tests/*.list``. A test passes only when it prints its pass line, ends with exit status zero and made at least one check. A missing line, a crash, a wall-clock time-out or a fired assertion fails it.
 
+A test that misses a target of the requirements stays in its list with a mark that names the one check it misses, for example ``xfail=throughput``. A check named by a mark puts its name in brackets at the head of its failure reason. The runner counts a marked test as known, neither passed nor failed, only when the run ended at the testbench's own ``$fatal`` and its one failure report is that check. A time-out, a crash, the cycle watchdog, a fired assertion, a soft check or a failure of any other check fails the test, and so does a failure that does not name the check of the mark. A bare ``xfail`` is refused. The runner keeps the figures of tests that passed or failed only their named check, and leaves out those of a failed test.
+
+===============  ====================================================================================  ============================================================
+mark             tests                                                                                 check
+===============  ====================================================================================  ============================================================
+``throughput``   ``uniform_3d_seed21``, ``uniform_3d_seed22``                                          peak accepted throughput against 0.60 of the bisection bound
+``throughput``   ``three_faulty_nodes_3d``                                                             peak accepted throughput per live node against 0.45
+``guard_reach``  ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2``, ``ip4d_w_cut_queue_seed3``    at least 30 cut rounds, 20 of them reaching the guard, and a VC held back by it
+``run_bound``    ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
+===============  ====================================================================================  ============================================================
+
+The throughput check comes last in its test. The sweep's drains and the run's functional checks (``finish_checks`` and, with faulty nodes, ``fault_finish``) run before it, and the accepted throughput of each load is printed only after they have passed.
+
 Reference model
 ===============
 
@@ -106,7 +119,7 @@ The ``reroute_suspect``, ``unused_port``, ``held_port`` and ``cut_queue`` scenar
 
 - Unused rounds. A port out of use has ``port_up_i`` low and a zero lookahead word. Its stable word has random masks. In 84 of the 120 rounds of ``ip3d_x_unused_port_seed1`` and 94 of the 120 of ``ip3d_y_unused_port_seed2`` the zero word gives another next-hop route than the stable word, so a head forwarded with the route computed at its decode would fail the route check in those rounds.
 - Held rounds. A held port has ``ovc_free_i`` and ``ovc_credit_i`` low with ``port_up_i`` high, and the allocator model grants no VC on it. The speculative request of a head whose preferred output VC is held is not checked at the port. The allocator bench takes the rule that a speculative request needs a free VC with a credit as the allocators' own (such a request does not compete), and the signals between the units are not specified.
-- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack, and a record on offer does not count as waiting, because it has left the queue (Fault records). With that count no round of this scenario has two records behind the one on offer while a VC that holds an output VC has a flit to send, so the guard never holds a worm back and the test's own check that the guard was reached fails. The three tests are listed as known issues until the scenario reaches that state.
+- Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack, and a record on offer does not count as waiting, because it has left the queue (Fault records). With that count no round of this scenario has two records behind the one on offer while a VC that holds an output VC has a flit to send, so the guard never holds a worm back and the test's own check that the guard was reached (``guard_reach``) fails. The three tests carry a mark for that check until the scenario reaches that state.
 
 Output port testbench
 =====================

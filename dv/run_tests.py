@@ -183,6 +183,11 @@ STOP_ECHO = re.compile(r"^%Error: \S+: Verilog \$stop$")
 FATAL_EXIT = 1
 
 
+def check_of(line):
+    match = NAMED_FAIL.match(line)
+    return match.group(1) if match else None
+
+
 def judge(test, code, text):
     """PASS, KNOWN or FAIL with its reason. A marked test counts as KNOWN only when it ran to
     its own $fatal and every failure it reported is the one named check of its mark."""
@@ -206,7 +211,7 @@ def judge(test, code, text):
     # simulator's echo of the testbench's $fatal
     mark = test["xfail"]
     excused = f"{reason} (the mark excuses only [{mark}])"
-    named = [index for index, line in failures if (NAMED_FAIL.match(line) or [None, None])[1] == mark]
+    named = [index for index, line in failures if check_of(line) == mark]
     if not named:
         return "FAIL", excused
     if code != FATAL_EXIT:
