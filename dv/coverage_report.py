@@ -176,13 +176,21 @@ def excluded(ranges, path, line):
 
 # TEST LIST
 
+def verdict(name):
+    path = os.path.join(BUILD, "logs", f"{name}.verdict")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return handle.read().strip()
+
+
 def test_passed(name):
-    log = os.path.join(BUILD, "logs", f"{name}.log")
-    if not os.path.exists(log):
-        return False
-    with open(log, errors="replace") as handle:
-        text = handle.read()
-    return f"TEST PASS {name}" in text and "TEST FAIL" not in text and "%Error" not in text
+    return verdict(name) == "PASS"
+
+
+# A marked test is excused only where the runner judged that it failed its named check alone
+def test_known(name):
+    return verdict(name) == "KNOWN"
 
 
 def check_data(data, patterns):
@@ -200,7 +208,7 @@ def check_data(data, patterns):
     for name in tests:
         if name not in found:
             ran = os.path.exists(os.path.join(BUILD, "logs", f"{name}.log"))
-            if ran and known[name] and not test_passed(name):
+            if ran and known[name] and test_known(name):
                 failed.append(name)
                 continue
             note = "" if test_passed(name) or not ran else ", which failed"
@@ -215,7 +223,7 @@ def check_data(data, patterns):
 
     for name in sorted(found):
         if name in tests and not test_passed(name):
-            if known[name]:
+            if known[name] and test_known(name):
                 failed.append(name)
             else:
                 problems.append(f"{name} did not pass under coverage")

@@ -169,6 +169,9 @@ def run_one(test):
     with open(log, errors="replace") as handle:
         text = handle.read()
     status, reason = judge(test, code, text)
+    # The verdict beside the log, so the coverage report excuses no more than the runner
+    with open(os.path.join(BUILD, "logs", f"{test['name']}.verdict"), "w") as handle:
+        handle.write(f"{status}\n")
     measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
     return test, status, reason, time.time() - start, cpu, measures
 
