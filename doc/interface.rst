@@ -459,7 +459,7 @@ Heads and epochs
 Every route a router computes carries ``route`` of its epoch state in the header's ``epoch`` field. The lookahead word the route was made from is of that epoch or a newer one (see Sideband), so a head's epoch is never newer than the receiver's labels that routed it.
 
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
-- A head whose ``epoch`` is older than ``active`` when it is decoded is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
+- A head whose ``epoch`` is older than ``active`` when it is decoded, or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
 - A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
 - A port held for its unconfirmed records counts as up here while its link is up, unless the candidate counts as down for its head under Sideband, because its port was not in use when the head's routes were made. A head whose only candidates are on held ports whose links are up is not re-routed. It keeps requesting them, and it can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken. A held port whose link is down counts as down.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
@@ -506,14 +506,14 @@ Link down at the sender
 
 In the first cycle in which ``link_up_i`` of an output port is low, every output VC of the port is released and its credits are cleared (the port then waits for credit-init, see Credit-init). For each packet that held one of those output VCs:
 
-- If its head was sent, the packet is cut. The input VC that fed it drops the rest of the packet's flits up to and including the tail as they arrive, returns their credits, and pushes one cut record. The neighbor appends a poisoned tail (see the receiver below).
+- If its head was sent, the packet is cut and gets exactly one cut record. The input VC that fed it drops the rest of the packet's flits up to and including the tail as they arrive, returns their credits, and pushes the cut record, unless it had already read the tail (see below). The neighbor appends a poisoned tail (see the receiver below).
 - If its head was not sent, the packet stays whole in its input VC with its head at the front and is allocated again, possibly on its other candidate. Nothing is recorded.
 
 The input VC sees ``port_up`` of its output port through a register, so it acts one cycle late, except where it confirms a flit on the pins:
 
 - A head read in cycle ``t`` is sent when its port is up in ``t + 1``. Otherwise its slot is kept and the VC's front returns to it in ``t + 1``. A flit of the same VC read in ``t + 1`` is read again later, and a head queued behind the packet is not decoded in ``t + 1``.
 - A single-flit packet is treated the same way. Its VC holds it until ``t + 1``, so when it was not sent it waits for allocation again with its flit at the front, and nothing is recorded.
-- A tail of a longer packet read in cycle ``t`` and not sent in ``t + 1``, whose head was sent before ``t``, ends a packet whose head was sent, so the packet is cut. A tail read in the cycle after its unsent head was read is read again with the rest of the packet and records nothing. The VC has already left the packet, so the input port pushes the cut record on its behalf, with the output port and output VC as for any cut.
+- A tail of a longer packet read in cycle ``t`` and not sent in ``t + 1``, whose head was sent before ``t``, ends a packet whose head was sent, so the packet is cut. A tail read in the cycle after its unsent head was read is read again with the rest of the packet and records nothing. The VC has already left the packet and records nothing, even when it saw the port down in ``t``, so the input port pushes the cut record on its behalf, with the output port and output VC as for any cut. A poisoned tail is treated the same way.
 - A VC that holds an output VC and has not read its head returns to waiting in the cycle after it sees the port down.
 - A VC whose head was sent stops requesting the switch, and starts dropping, in the cycle after it sees the port down.
 - A waiting head does not request a candidate whose port is down, and prefers the other candidate.
@@ -531,7 +531,7 @@ In the first cycle in which ``link_up_i`` of an input port is low, every input V
 
 A head whose tail has not arrived when its link falls is truncated in the same way, whether or not it has been allocated.
 
-The poisoned tail is read through the switch like any flit of its VC, and returns no credit. A packet being sunk (routing failure or cut) whose tail will not arrive ends with its last flit received. The VC's credit-init bit stays low until its poisoned tail has left the VC (sent, or dropped because the packet is sunk or cut) and its truncation record has been taken, so the next packet on the VC never needs a second truncation record while the first waits.
+The poisoned tail is read through the switch like any flit of its VC, and returns no credit. When it is caught unsent at the next port, the input port pushes the cut record (see Link down at the sender). A packet being sunk (routing failure or cut) whose tail will not arrive ends with its last flit received. The VC's credit-init bit stays low until its poisoned tail has left the VC (sent, or dropped because the packet is sunk or cut) and its truncation record has been taken, so the next packet on the VC never needs a second truncation record while the first waits.
 
 Node removal
 ------------

@@ -433,6 +433,7 @@ module sr_input_buffer
   logic                     confirm_head_q;
   logic                     confirm_tail_q;
   logic                     confirm_void_q;  // poisoned tail or rewound flit, no slot to free
+  logic                     confirm_again_q;  // rewound flit, read again later
   sr_record_t               confirm_record_q;  // cut record of the flit's packet
   logic       [ NumVcs-1:0] head_confirm;
   logic                     confirm_free;
@@ -601,6 +602,7 @@ module sr_input_buffer
       confirm_head_q   <= 1'b0;
       confirm_tail_q   <= 1'b0;
       confirm_void_q   <= 1'b0;
+      confirm_again_q  <= 1'b0;
       confirm_record_q <= '0;
     end else begin
       confirm_q <= st_grant_i.valid;
@@ -608,8 +610,9 @@ module sr_input_buffer
       confirm_slot_q <= read_slot;
       confirm_port_q <= st_grant_i.port;
       confirm_head_q <= read_ctrl.head && !read_void;
-      confirm_tail_q <= read_ctrl.tail;
+      confirm_tail_q <= read_ctrl.tail || poison_tail[read_vc];
       confirm_void_q <= read_void || rewind[read_vc];
+      confirm_again_q <= stray[read_vc] || rewind[read_vc];
       confirm_record_q <= '{
           kind: RecordCut,
           port: st_grant_i.port,
@@ -715,10 +718,10 @@ module sr_input_buffer
 
   // RECORDS
 
-  // A tail caught unsent ends a packet whose head was sent, so the packet is cut. Its
-  // VC has already moved on to the next packet, so the record is queued here. One link
-  // fall catches up to three tails of this port, those read before the VCs see it, and
-  // the falls of several ports add up.
+  // A tail caught unsent, a poisoned one included, ends a packet whose head was sent, so
+  // the packet is cut. Its VC has already left the packet and records nothing, so the
+  // record is queued here. One link fall catches up to three tails of this port, those
+  // read before the VCs see it, and the falls of several ports add up.
   logic                            tail_lost;
   logic                            lost_full;
   logic                            lost_valid;
@@ -726,7 +729,7 @@ module sr_input_buffer
   logic                            lost_take;
   logic       [LostCountWidth-1:0] lost_count;
 
-  assign tail_lost = confirm_q && !confirm_void_q && !confirm_head_q && confirm_tail_q &&
+  assign tail_lost = confirm_q && !confirm_again_q && !confirm_head_q && confirm_tail_q &&
       !confirm_up;
 
   sr_fifo #(
@@ -976,6 +979,14 @@ module sr_input_buffer
 
     UnreadWithinHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni) unread_q[v] <= held_q[v]);
+
+    // The VC that reads a tail leaves the cut of that packet to the port
+    OneCutRecordPerPacket :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tail_lost && confirm_vc_q == VcWidth'(v) |->
+        !(packet_record[v].valid && packet_record[v].record.kind == RecordCut && !$past(
+        packet_record[v].valid
+    )));
 
     // Only heads ask for the switch while the cut records could fill the queue
     WormWaitsForLostRoom :

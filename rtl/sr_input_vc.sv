@@ -108,7 +108,7 @@ module sr_input_vc
   logic                                   closing_q;  // one-flit packet waits for its confirmation
   logic                                   first_q;  // first cycle after decode
   logic                                   second_q;  // second cycle after decode
-  logic                                   stale_q;  // epoch older than active at decode
+  logic                                   stale_q;  // epoch older than active when it began to wait
   logic                                   rerouted_q;  // route recomputed at this router
   logic       [         1:0]              cand_known_q;  // port in use when next-hop routes were made
   sr_header_t                             info_q;  // header of the packet, route fields as now
@@ -272,7 +272,8 @@ module sr_input_vc
   assign retreat_o = retreat;
   assign closing_o = closing_q;
 
-  // Port seen down after the head left: the rest of the worm is dropped
+  // Port seen down after the head left: the rest of the worm is dropped. A tail read in
+  // that cycle ends the packet instead, and the port records it if it is caught unsent.
   assign cut = (state_q == VcActive) && head_sent_q && !up[out_port];
 
   // Port seen down before the head was read: back to allocation
@@ -356,7 +357,7 @@ module sr_input_vc
   logic       trunc_set;
 
   assign fail_set  = decode_i && sink;
-  assign cut_set   = cut;
+  assign cut_set   = cut && !(read && (front_tail_i || virtual_read));
   assign trunc_set = drop_seen_q && !((state_q == VcSink) && poison_current);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,11 +492,13 @@ module sr_input_vc
 
       if (cut && !(read && (front_tail_i || virtual_read))) state_q <= VcSink;
 
+      // A route older than active is made again from the own word, as at decode
       if (rewind_o || retreat) begin
         state_q     <= VcWait;
         head_read_q <= 1'b0;
         head_sent_q <= 1'b0;
         closing_q   <= 1'b0;
+        stale_q     <= newer(epoch_i.active, info_q.epoch);
       end
 
       // Age counts the cycles the head lost in allocation
@@ -668,6 +671,13 @@ module sr_input_vc
   NoSilentWait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       waiting && !first_q && epoch_i.phase != EpochLabeling |-> va_req_o.valid || reroute_req_o);
+
+  StaleReturnReroutes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rewind_o || retreat) && newer(epoch_i.active, info_q.epoch) |=> reroute_req_o);
+
+  CutRecordOnlyWhenSinking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_set |=> state_q == VcSink);
 
   WaitEndsByGrantOrReroute :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -85,6 +85,7 @@ module tb_input_port
     bit                 reroute;          // re-routed here under a newer epoch than its own
     sr_flit_t           flits[$];
     bit                 sink;
+    bit                 cut_short;        // truncated at the input link, the last flit is the poisoned tail
     int unsigned        sent;
     int unsigned        granted;
     int unsigned        read;
@@ -131,7 +132,13 @@ module tb_input_port
   // decode. A held round holds one candidate's port for unconfirmed records. A cut
   // round catches the tails of up to three packets unsent, each on its own output
   // port, while the record controller takes nothing, and keeps a fourth head waiting.
-  typedef enum int {RoundWait, RoundDecode, RoundUnused, RoundHeld, RoundCut} round_kind_e;
+  // A retreat round allocates a head on one candidate while the router labels a new
+  // epoch that removes the neighbor on the other, runs that epoch, and then takes the
+  // allocated port down before the head is sent, read or not. A cut-once round takes
+  // a worm's port down around the cycle its tail is read, real or poisoned at a fall
+  // of the input link, and counts the records of the packet.
+  typedef enum int {RoundWait, RoundDecode, RoundUnused, RoundHeld, RoundCut, RoundRetreat,
+                    RoundCutOnce} round_kind_e;
 
   round_kind_e                round_kind;
   Packet                      round_packet;
@@ -181,6 +188,45 @@ module tb_input_port
   int unsigned                guard_stalls;       // cycles a VC holding an output VC was held back
   int unsigned                guard_passed[5];    // switch requests past the guard by records waiting
   int unsigned                guard_passed_queued;  // of them, with two waiting besides the one on offer
+
+  // Retreat rounds
+  typedef enum int {
+    RetreatAllocate,  // labeling the removal epoch, until the head is allocated
+    RetreatDrain,     // draining it
+    RetreatRun,       // the run is due
+    RetreatRunning,   // running it, until the allocated port falls
+    RetreatFallen,    // labeling after the fall, the head not yet back to waiting
+    RetreatWaiting,   // the head waits to be re-routed
+    RetreatRerouted   // draining the epoch after the fall
+  } retreat_step_e;
+
+  retreat_step_e              retreat_step;
+  sr_port_t                   retreat_port;      // allocated candidate, whose port falls
+  sr_port_t                   removed_port;      // other candidate, toward the removed neighbor
+  bit                         retreat_read;      // the head is read before the fall, so it rewinds
+  bit                         switch_open;       // one switch grant for the round head
+  longint                     step_at;
+  longint                     fall_at;
+  sr_epoch_t                  retreat_epoch;     // epoch of the head
+  sr_route_t                  retreat_route;     // route after the re-route
+  logic [MaxSubnets-1:0][3:0] run_usable;        // own word of the removal epoch
+  logic [MaxNetPorts-1:0]     run_alive;
+  int unsigned                rounds_retreat;
+  int unsigned                rounds_rewind;
+  int unsigned                rounds_retreat_sink;  // the re-route is a failure
+
+  // Cut-once rounds
+  bit                         once_poison;       // the input link falls before the tail arrives
+  int                         once_offset;       // the output port falls this many cycles after the tail read
+  int unsigned                once_keep;         // flits that arrive before the input link falls
+  string                      once_kind;         // tail, poison or both
+  sr_port_t                   once_port;
+  longint                     link_down_at;
+  longint                     tail_read_at;
+  longint                     port_down_at;
+  sr_record_t                 once_due[$];       // records the round must offer, once each
+  int unsigned                once_records;
+  int unsigned                rounds_once[2][3];  // by poisoned tail and port fall offset
 
   // SENDER STATE
 
@@ -304,7 +350,23 @@ module tb_input_port
 
   function automatic bit round_scenario();
     return scenario == "reroute_suspect" || scenario == "unused_port" || scenario == "held_port" ||
-           scenario == "cut_queue";
+           scenario == "cut_queue" || scenario == "retreat_epoch" || scenario == "cut_once";
+  endfunction
+
+  // Own word with the neighbor on port q dead
+  function automatic void clear_port(inout logic [MaxSubnets-1:0][3:0] usable, inout logic [MaxNetPorts-1:0] alive,
+                                     input sr_port_t q);
+    alive[q-1] = 1'b0;
+    for (int sub = 0; sub < int'(2 * (NumDims - 1)); sub++) begin
+      int b = ref_usable_bit(NumDims, sub / 2, q);
+      if (b >= 0) usable[sub][b] = 1'b0;
+    end
+  endfunction
+
+  // The allocator model grants no read to the retreat head before its run, and one after it
+  function automatic bit switch_held(int v);
+    return round_kind == RoundRetreat && round_packet != null && v == int'(round_packet.in_vc) &&
+           retreat_step < RetreatWaiting && !switch_open;
   endfunction
 
   function automatic sr_sb_word_t random_neighbor_word();
@@ -476,7 +538,7 @@ module tb_input_port
     end else if (node[ref_port_dim(InPort)] == extent[ref_port_dim(InPort)]) begin
       node[ref_port_dim(InPort)] = extent[ref_port_dim(InPort)] - 1'b1;
     end
-    if (scenario == "cut_queue" || scenario == "held_port")
+    if (scenario == "cut_queue" || scenario == "held_port" || scenario == "retreat_epoch" || scenario == "cut_once")
       for (int d = 0; d < int'(NumDims); d++) begin
         extent[d] = sr_coord_t'(urange(2, 3));
         node[d] = sr_coord_t'(urange(1, extent[d] - 1));
@@ -544,7 +606,7 @@ module tb_input_port
         link_wait = urange(5, 40);
         flaps_left = 2;
       end
-      "reroute_suspect", "unused_port", "held_port", "cut_queue": begin
+      "reroute_suspect", "unused_port", "held_port", "cut_queue", "retreat_epoch", "cut_once": begin
         packets_total = 120;
         send_pct = 100;
         max_length = urange(1, 6);
@@ -569,6 +631,11 @@ module tb_input_port
       max_length = 6;
     end
     if (scenario == "held_port") packets_total = 200;
+    if (scenario == "retreat_epoch") packets_total = 100;
+    if (scenario == "cut_once") begin
+      packets_total = 150;
+      max_length = 12;
+    end
     $display("%s: scenario %s send %0d%% credit delay %0d max length %0d VA %0d%% SA %0d%%",
              test_name, scenario, send_pct, credit_delay, max_length, va_pct, sa_pct);
   endfunction
@@ -822,7 +889,7 @@ module tb_input_port
     end
 
     check(st_index == pkt.read, $sformatf("%s: packet %0d read out of order", vc_text(v), pkt.id));
-    seq_read[v][pkt.seq_base + st_index] = cycle;
+    if (!(pkt.cut_short && st_index == pkt.flits.size() - 1)) seq_read[v][pkt.seq_base + st_index] = cycle;
     pkt.read++;
     last_read[v] = cycle;
     read_at[1] = read_at[0];
@@ -1331,6 +1398,17 @@ module tb_input_port
         int unsigned max_age;
         r = va_req[v];
         check_soft(!va_grant[v].valid, "VC request in grant cycle", $sformatf("%s: VC request still raised in the cycle its grant arrives", vc_text(v)));
+        // From the run on no output VC toward the removed neighbor, so a head back to
+        // waiting with an older epoch is re-routed first
+        pkt = round_packet;
+        if (pkt != null && v == int'(pkt.in_vc) && round_kind == RoundRetreat && retreat_step >= RetreatWaiting)
+          check(epoch_state.phase != EpochLabeling &&
+                !(r.cand_valid[0] && (r.cand_port[0] == removed_port || r.cand_port[0] == retreat_port)) &&
+                !(r.cand_valid[1] && (r.cand_port[1] == removed_port || r.cand_port[1] == retreat_port)),
+                $sformatf("%s: packet %0d of epoch %0d went back to waiting under active epoch %0d and asks for ports %0d and %0d (valid %b) while %s, without a re-route (removed neighbor on port %0d, expected ports %0d and %0d valid %b)",
+                          vc_text(v), pkt.id, retreat_epoch, epoch_state.active, r.cand_port[0], r.cand_port[1],
+                          r.cand_valid, epoch_state.phase.name(), removed_port, retreat_route.cand_port[0],
+                          retreat_route.cand_port[1], retreat_route.cand_valid));
         pkt = waiting_head(v, 1'b1, why);
         check(pkt != null, $sformatf("%s: VC request with no head at the front (%s)", vc_text(v), why));
         if (pkt == round_packet && round_kind == RoundUnused)
@@ -1436,7 +1514,7 @@ module tb_input_port
     end
 
     for (int v = 0; v < NumVcs; v++) begin
-      if (!sa_req[v].valid || sa_stall_until[v] > cycle) continue;
+      if (!sa_req[v].valid || sa_stall_until[v] > cycle || switch_held(v)) continue;
       if (sa_req[v].spec && !(va_won_now[v] && va_won_port[v] == sa_req[v].port)) continue;
       choices.push_back(v);
     end
@@ -1452,6 +1530,17 @@ module tb_input_port
       st_grant_next = '{valid: 1'b1, vc: 2'(v), port: pkt.out_port};
       st_packet_next = pkt;
       st_index_next = pkt.granted;
+      if (pkt == round_packet && round_kind == RoundRetreat && switch_open) begin
+        // The head is read in the next cycle and its port falls in the cycle after
+        switch_open = 0;
+        fall_at = cycle + 2;
+      end
+      if (pkt == round_packet && round_kind == RoundCutOnce && pkt.granted == pkt.flits.size() - 1) begin
+        tail_read_at = cycle + 1;
+        port_down_at = tail_read_at + once_offset;
+        // A fall in this cycle is applied now, after the checks of the cycle
+        if (once_offset < 0) port_up[once_port] = 1'b0;
+      end
       pkt.granted++;
       if (pkt.granted == pkt.flits.size()) own_hold[pkt.out_port][pkt.out_vc] = -1;
     end
@@ -1496,6 +1585,8 @@ module tb_input_port
       "unused_port": round_kind = RoundUnused;
       "held_port": round_kind = RoundHeld;
       "cut_queue": round_kind = RoundCut;
+      "retreat_epoch": round_kind = RoundRetreat;
+      "cut_once": round_kind = RoundCutOnce;
       default: round_kind = chance(50) ? RoundWait : RoundDecode;
     endcase
     random_own_word(own_usable, own_alive);
@@ -1551,6 +1642,91 @@ module tb_input_port
       guard_since = -1;
       return;
     end
+    // Two candidates on ports of their own whose next hops go on outside idle. The
+    // re-route from the word of the epoch after the fall is most often a failure, because
+    // both hops of the head's plane are gone.
+    if (round_kind == RoundRetreat) begin
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        int       keep;
+        sr_port_t kept;
+        sr_port_t other;
+        generated = base;
+        pkt = new_packet(-1);
+        h = pkt.header;
+        if (h.route.sink || h.route.cand_valid != 2'b11 || pkt.flits.size() < 2) continue;
+        keep = urange(0, 1);
+        kept = h.route.cand_port[keep];
+        other = h.route.cand_port[1-keep];
+        if (kept == other || kept == PortLocal || other == PortLocal || kept == InPort || other == InPort) continue;
+        h.epoch = epoch;
+        pkt.header = h;
+        pkt.flits[0].data[HeaderWidth-1:0] = h;
+        pkt.forward_epoch = epoch;
+        if (next_route(pkt, kept, cand_out_vc(pkt, keep)).sink ||
+            next_route(pkt, other, cand_out_vc(pkt, 1 - keep)).sink) continue;
+        run_usable = own_usable;
+        run_alive = own_alive;
+        clear_port(run_usable, run_alive, other);
+        next_usable = run_usable;
+        next_alive = run_alive;
+        clear_port(next_usable, next_alive, kept);
+        retreat_route = reroute_of(pkt, 1'b0, next_usable, next_alive);
+        retreat_port = kept;
+        removed_port = other;
+        retreat_epoch = epoch;
+        retreat_read = chance(50);
+        retreat_step = RetreatAllocate;
+        switch_open = 0;
+        fall_at = -1;
+        once_due.delete();
+        if (retreat_route.sink)
+          once_due.push_back('{kind: RecordRouteFail, port: InPort, vc: pkt.in_vc, epoch: epoch + 1'b1, tag: h.tag,
+                               src: h.src, dst: h.dst});
+        block_port = other;
+        vc_q[pkt.in_vc].push_back(pkt);
+        round_packet = pkt;
+        epoch_state = '{phase: EpochLabeling, active: epoch, target: epoch + 1'b1, route: epoch};
+        if (retreat_read) rounds_rewind++;
+        else rounds_retreat++;
+        if (retreat_route.sink) rounds_retreat_sink++;
+        return;
+      end
+      generated = base;
+      return;
+    end
+
+    // One candidate on a port of its own, and at least three flits before the input link
+    // can fall, so the head is sent before the output port falls
+    if (round_kind == RoundCutOnce) begin
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        generated = base;
+        pkt = new_packet(-1);
+        h = pkt.header;
+        if (h.route.sink || h.route.cand_valid != 2'b01 || pkt.flits.size() < 4) continue;
+        if (h.route.cand_port[0] == PortLocal || h.route.cand_port[0] == InPort) continue;
+        h.epoch = epoch;
+        pkt.header = h;
+        pkt.flits[0].data[HeaderWidth-1:0] = h;
+        pkt.forward_epoch = epoch;
+        once_poison = (once_kind == "both") ? chance(50) : (once_kind == "poison");
+        once_offset = int'(urange(0, 2)) - 1;
+        once_keep = urange(3, pkt.flits.size() - 1);
+        once_port = h.route.cand_port[0];
+        link_down_at = -1;
+        tail_read_at = -1;
+        port_down_at = -1;
+        once_due.delete();
+        once_due.push_back('{kind: RecordCut, port: once_port, vc: cand_out_vc(pkt, 0), epoch: epoch_state.active,
+                             tag: h.tag, src: h.src, dst: h.dst});
+        vc_q[pkt.in_vc].push_back(pkt);
+        round_packet = pkt;
+        rounds_once[once_poison][once_offset+1]++;
+        return;
+      end
+      generated = base;
+      return;
+    end
+
     for (int attempt = 0; attempt < 200; attempt++) begin
       bit network_only;
       generated = base;
@@ -1657,12 +1833,145 @@ module tb_input_port
     generated = base;
   endfunction
 
+  task automatic step_retreat();
+    Packet pkt;
+    pkt = round_packet;
+    case (retreat_step)
+      RetreatAllocate:
+        if (pkt.va_done && pkt.va_visible <= cycle) begin
+          block_port = '0;
+          step_at = cycle + urange(2, 8);
+          retreat_step = RetreatDrain;
+        end
+      RetreatDrain:
+        if (cycle >= step_at) begin
+          epoch_state.phase = EpochDraining;
+          epoch_state.route = epoch_state.target;
+          own_usable = run_usable;
+          own_alive = run_alive;
+          step_at = cycle + urange(1, 4);
+          retreat_step = RetreatRun;
+        end
+      RetreatRun:
+        if (cycle >= step_at) begin
+          check_soft(drain == '0, "allocated head counted for the drain",
+                     $sformatf("drain bits %b while packet %0d holds its output VC", drain, pkt.id));
+          epoch_state = '{phase: EpochIdle, active: epoch_state.target, target: epoch_state.target,
+                          route: epoch_state.target};
+          if (retreat_read) switch_open = 1;
+          else fall_at = cycle + urange(1, 10);
+          retreat_step = RetreatRunning;
+        end
+      RetreatRunning:
+        // The fall is a local trigger, and the own word drops the port
+        if (fall_at >= 0 && cycle >= fall_at) begin
+          port_up[retreat_port] = 1'b0;
+          epoch_state = '{phase: EpochLabeling, active: epoch_state.active, target: epoch_state.active + 1'b1,
+                          route: epoch_state.active};
+          own_usable = next_usable;
+          own_alive = next_alive;
+          switch_at = cycle + urange(6, 24);
+          retreat_step = RetreatFallen;
+        end
+      RetreatFallen: begin
+        // Waiting again from this cycle on, with the route of its re-route still to come
+        pkt.va_done = 0;
+        pkt.va_visible = -1;
+        own_hold[retreat_port][pkt.out_vc] = -1;
+        pkt.granted = 0;
+        if (pkt.read > 0) begin
+          pkt.read = 0;
+          seq_read[pkt.in_vc][pkt.seq_base] = -1;
+        end
+        pkt.route = retreat_route;
+        pkt.reroute = 1;
+        pkt.forward_epoch = epoch_state.target;
+        // A failed re-route sinks the packet whole at a cycle the pins do not show
+        if (retreat_route.sink) begin
+          pkt.sink = 1;
+          pkt.decode_at = -1;
+          for (int i = 0; i < int'(pkt.sent); i++) seq_sink[pkt.in_vc][pkt.seq_base + i] = 1;
+        end
+        retreat_step = RetreatWaiting;
+      end
+      RetreatWaiting:
+        if (cycle >= switch_at) begin
+          check_soft(drain[pkt.in_vc], "returned head not counted for the drain",
+                     $sformatf("%s: packet %0d of epoch %0d waits again while labeling epoch %0d, drain bit low",
+                               vc_text(pkt.in_vc), pkt.id, retreat_epoch, epoch_state.target));
+          epoch_state.phase = EpochDraining;
+          epoch_state.route = epoch_state.target;
+          retreat_step = RetreatRerouted;
+        end
+      default: ;
+    endcase
+  endtask
+
+  task automatic step_once();
+    Packet pkt;
+    pkt = round_packet;
+
+    // The input link falls before the tail arrives, and a poisoned tail takes its place
+    if (once_poison && link_down_at < 0 && pkt.sent >= once_keep) begin
+      sr_flit_t poisoned;
+      link_down_at = cycle;
+      link_up = 1'b0;
+      up_since = -1;
+      while (pkt.flits.size() > pkt.sent) void'(pkt.flits.pop_back());
+      poisoned = '0;
+      poisoned.valid = 1'b1;
+      poisoned.vc = pkt.in_vc;
+      poisoned.tail = 1'b1;
+      poisoned.poison = 1'b1;
+      pkt.flits.push_back(poisoned);
+      pkt.sent = pkt.flits.size();
+      pkt.last_arrive = cycle;
+      pkt.cut_short = 1;
+      once_due.push_back('{kind: RecordTruncation, port: InPort, vc: pkt.in_vc, epoch: epoch_state.active,
+                           tag: pkt.header.tag, src: pkt.header.src, dst: pkt.header.dst});
+    end
+
+    // The link partner forgets what it sent, and no credit of it comes back
+    if (link_down_at >= 0 && cycle == link_down_at + 1) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        credits[v] = seq_sink[v].size();
+        pin_count[v] = 0;
+        out_count[v] = 0;
+        init_taken[v] = 0;
+        first_arrive[v] = -1;
+      end
+      pool_taken = 0;
+      pool_maybe_at = -1;
+      pool_sure_at = -1;
+      credit_line.delete();
+    end
+
+    if (port_down_at >= 0 && cycle == port_down_at) port_up[once_port] = 1'b0;
+  endtask
+
+  // Every record of a cut-once or retreat round is one the packet is due, and none comes twice
+  task automatic check_once_records();
+    int found;
+    if ((scenario != "cut_once" && scenario != "retreat_epoch") || !record_out.valid || !record_ready_in) return;
+    found = -1;
+    foreach (once_due[i]) if (found < 0 && once_due[i] == record_out.record) found = i;
+    check(found >= 0, $sformatf("record kind %0d port %0d vc %0d tag %h offered, but the packet is due no such record (%0d left, tail read at %0d, port %0d down at %0d, input link down at %0d)",
+                                record_out.record.kind, record_out.record.port, record_out.record.vc,
+                                record_out.record.tag, once_due.size(), tail_read_at, once_port, port_down_at,
+                                link_down_at));
+    once_due.delete(found);
+    once_records++;
+  endtask
+
   // Runs at the start of a cycle, before the inputs are driven
   task automatic step_round();
     if (round_packet == null) begin
       if (generated < packets_total) start_round();
       return;
     end
+
+    if (round_kind == RoundRetreat) step_retreat();
+    if (round_kind == RoundCutOnce) step_once();
 
     // Unused round: the neighbors' labels become stable and the ports come into use
     if (round_kind == RoundUnused && rise_at < 0 && round_packet.head_arrive >= 0 &&
@@ -1711,6 +2020,20 @@ module tb_input_port
     end
 
     if (!drained() || cut_due.size() > 0) return;
+    if (round_kind == RoundCutOnce) begin
+      if (tail_read_at < 0 || cycle < tail_read_at + 16 || cycle <= port_down_at) return;
+      foreach (once_due[i])
+        check(0, $sformatf("packet %0d: no record kind %0d port %0d vc %0d (tail%s read at %0d, port %0d down at %0d)",
+                           round_packet.id, once_due[i].kind, once_due[i].port, once_due[i].vc,
+                           once_poison ? " poisoned" : "", tail_read_at, once_port, port_down_at));
+      if (!link_up) begin
+        link_up = 1'b1;
+        up_since = cycle;
+      end
+    end
+    if (round_kind == RoundRetreat)
+      foreach (once_due[i])
+        check(0, $sformatf("packet %0d: no routing-failure record after its re-route", round_packet.id));
     check_soft(drain == '0, "old-epoch head counted after its re-route",
                $sformatf("drain bits %b after packet %0d left", drain, round_packet.id));
     epoch = epoch_state.target;
@@ -1833,6 +2156,17 @@ module tb_input_port
     guard_passed = '{default: 0};
     guard_passed_queued = 0;
     cut_waiting_peak = 0;
+    rounds_retreat = 0;
+    rounds_rewind = 0;
+    rounds_retreat_sink = 0;
+    switch_open = 0;
+    retreat_step = RetreatAllocate;
+    once_records = 0;
+    rounds_once = '{default: '{default: 0}};
+    if (!$value$plusargs("once_kind=%s", once_kind)) once_kind = "both";
+    tail_read_at = -1;
+    port_down_at = -1;
+    link_down_at = -1;
     ovc_free_in = '1;
     ovc_credit_in = '1;
     record_ready_in = 1'b1;
@@ -1861,7 +2195,7 @@ module tb_input_port
         end
       end
 
-      if (round_scenario() && rst_ni && link_up) step_round();
+      if (round_scenario() && rst_ni && (link_up || scenario == "cut_once")) step_round();
       drive_inputs();
       link_hist.push_back(link_up);
       #1;
@@ -1870,6 +2204,7 @@ module tb_input_port
       classify_head();
       check_read();
       check_cut_records();
+      check_once_records();
       check_requests();
       check_cut_guard();
       decide_grants();
@@ -1906,7 +2241,8 @@ module tb_input_port
           stall_permille = 0;
           for (int p = 0; p < NumPorts; p++) for (int v = 0; v < NumVcs; v++) ext_hold[p][v] = 0;
         end
-        if (drained() && cycle - last_progress > credit_delay + 2 && cycle - drain_start > credit_delay + 4) begin
+        if (drained() && cycle - last_progress > credit_delay + 2 && cycle - drain_start > credit_delay + 4 &&
+            ((scenario != "retreat_epoch" && scenario != "cut_once") || (round_packet == null && link_up))) begin
           final_checks();
           if (flaps_left > 0) begin
             // Link drop while idle, then traffic again after it comes back
@@ -1941,6 +2277,17 @@ module tb_input_port
             $display("%s: switch requests past the guard with 2, 3 and 4 records waiting: %0d, %0d, %0d, %0d of them with two waiting besides the one on offer",
                      test_name, guard_passed[2], guard_passed[3], guard_passed[4], guard_passed_queued);
             check(rounds_cut >= 30 && rounds_guard >= 20 && guard_stalls > 0, "too few cut rounds that reached the guard");
+          end else if (scenario == "retreat_epoch") begin
+            $display("%s: %0d heads back to waiting before their read and %0d after an unsent read, %0d of them sunk by a failed re-route",
+                     test_name, rounds_retreat, rounds_rewind, rounds_retreat_sink);
+            check(rounds_retreat >= 20 && rounds_rewind >= 20, "too few retreat rounds of each kind");
+          end else if (scenario == "cut_once") begin
+            $display("%s: %0d records taken; cut rounds by port fall one cycle before, in and after the tail read: real tail %0d %0d %0d, poisoned tail %0d %0d %0d",
+                     test_name, once_records, rounds_once[0][0], rounds_once[0][1], rounds_once[0][2],
+                     rounds_once[1][0], rounds_once[1][1], rounds_once[1][2]);
+            foreach (rounds_once[i, j])
+              if (once_kind == "both" || (i == 1) == (once_kind == "poison"))
+                check(rounds_once[i][j] >= 5, "too few cut-once rounds of each kind");
           end else if (scenario == "unused_port") begin
             $display("%s: %0d heads decoded with every candidate port out of use, %0d where the zero word gives another next-hop route",
                      test_name, rounds_unused, rounds_zero_differs);
