@@ -95,7 +95,7 @@ The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,0
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
 - Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). A rule with two flags in sideband bits 62 and 63 ended the ring runs of a copy of the message model (rings of four parts, 64,391 states with the two-part joins, no error), but it has been neither reviewed nor written into the specification or the RTL.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). No test or model run reaches the case.
-- Node removal can report completion and then take a packet: a neighbor's head that loses its allocation when another of its ports goes down falls back to its candidate toward the removed node (design review N1, serious). The assertion `TowardStaysClear` fires in such a run, and no test builds it. A node that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (N2, reported by its cut record).
+- A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - Node removal is exact only while each lookahead route is made from a word of its epoch or a newer one. The fallback lookahead word can be older when a neighbor's count drops at a round end (found by reasoning, not by a test), and a route made from it could still name a removed node.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
