@@ -61,6 +61,54 @@ module sr_tb_link
     slot <= (slot_now + 1) % Latency;
   end
 
+  // CREDIT HOLD
+
+  // A held direction delivers each credit a drawn number of cycles late, in
+  // order and at most one per cycle, as a receiver that keeps every flit that
+  // much longer would. Credit-init bits pass unchanged. A hold is meant to
+  // stay on to the end of the test, because credits still queued when it
+  // ends are lost.
+  int         link_index;
+  longint     hold_tick = 0;
+  logic       hold_on  [2];   // index of the delay line, 1 for credits to end A
+  sr_credit_t hold_out [2];
+  sr_credit_t hold_queue[2][$];
+  longint     hold_due  [2][$];
+
+  initial begin
+    link_index = sr_tb_pkg::sr_tb_hold::enroll($sformatf("%m"));
+    hold_on = '{1'b0, 1'b0};
+    hold_out = '{'0, '0};
+  end
+
+  always @(posedge clk_i) begin
+    hold_tick <= hold_tick + 1;
+    for (int dir = 0; dir < 2; dir++) begin
+      bit held;
+      held = sr_tb_pkg::sr_tb_hold::link == link_index && sr_tb_pkg::sr_tb_hold::to_a == (dir == 1);
+      hold_on[dir] <= held;
+      hold_out[dir] <= '0;
+      if (!hold_on[dir] || !both_up) begin
+        hold_queue[dir].delete();
+        hold_due[dir].delete();
+      end else begin
+        if (credit_line[dir][slot_now].valid) begin
+          sr_credit_t credit;
+          credit = '0;
+          credit.valid = 1'b1;
+          credit.vc = credit_line[dir][slot_now].vc;
+          hold_queue[dir].push_back(credit);
+          hold_due[dir].push_back(hold_tick + longint'($urandom_range(sr_tb_pkg::sr_tb_hold::max_cycles,
+                                                                      sr_tb_pkg::sr_tb_hold::min_cycles)));
+        end
+        if (hold_queue[dir].size() != 0 && hold_due[dir][0] <= hold_tick) begin
+          hold_out[dir] <= hold_queue[dir].pop_front();
+          void'(hold_due[dir].pop_front());
+        end
+      end
+    end
+  end
+
   // Delivery only to an end whose own link_up is high
   always_comb begin
     flit_b_o     = flit_line[0][slot_now];
@@ -69,6 +117,14 @@ module sr_tb_link
     flit_a_o     = flit_line[1][slot_now];
     credit_a_o   = credit_line[1][slot_now];
     sideband_a_o = sideband_line[1][slot_now];
+    if (hold_on[0]) begin
+      credit_b_o.valid = hold_out[0].valid;
+      credit_b_o.vc    = hold_out[0].vc;
+    end
+    if (hold_on[1]) begin
+      credit_a_o.valid = hold_out[1].valid;
+      credit_a_o.vc    = hold_out[1].vc;
+    end
     if (!up_b_i) begin
       flit_b_o.valid     = 1'b0;
       credit_b_o         = '0;

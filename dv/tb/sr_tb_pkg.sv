@@ -44,6 +44,28 @@ package sr_tb_pkg;
     endfunction
   endclass
 
+  // CREDIT HOLD
+
+  // Every link enrolls its instance name, and a scenario can then hold the
+  // credits of one direction of one link
+  class sr_tb_hold;
+    static string       names[$];
+    static int          link = -1;       // enrolled link whose credits are held, -1 for none
+    static bit          to_a;            // credits delivered to end A, else to end B
+    static int unsigned min_cycles;
+    static int unsigned max_cycles;
+
+    static function int enroll(string name);
+      names.push_back(name);
+      return names.size() - 1;
+    endfunction
+
+    static function int find(string name);
+      foreach (names[i]) if (names[i] == name) return i;
+      return -1;
+    endfunction
+  endclass
+
   function automatic string coords_str(sr_coords_t node, int unsigned num_dims);
     string text;
     text = $sformatf("(%0d", node[0]);
@@ -212,6 +234,9 @@ package sr_tb_pkg;
     int unsigned inject_index[MaxNodes*2];
     bit          inject_offered[MaxNodes*2];
     int unsigned inject_gap_pct;
+    int          pause_slot = -1;                 // channel that holds back one flit, -1 for none
+    int unsigned pause_index;
+    longint      pause_until;
 
     // NI ejection per node and class
     int             eject_id[MaxNodes*2];
@@ -522,6 +547,7 @@ package sr_tb_pkg;
         return;
 
       id = inject_id[slot];
+      if (int'(slot) == pause_slot && inject_index[slot] == pause_index && cycle < pause_until) return;
       valid = 1;
       inject_offered[slot] = 1;
       flit.head = inject_index[slot] == 0;

@@ -119,6 +119,35 @@ module tb_mesh;
   int     removal_late_out = 0;
   int     removal_late_eject = 0;
 
+  // Flits on chosen output pins, the sideband words of one router, and every
+  // record read by the agent
+  typedef struct {
+    longint      cycle;
+    int unsigned node;
+    int unsigned port;
+    sr_flit_t    flit;
+    bit          up;
+  } pin_flit_t;
+
+  typedef struct {
+    int unsigned node;
+    longint      cycle;
+    logic [31:0] high;
+    logic [31:0] low;
+  } record_entry_t;
+
+  bit            watch_on = 0;
+  int unsigned   watch_node[$];
+  int unsigned   watch_port[$];
+  pin_flit_t     watched[$];
+  int            word_node = -1;
+  int unsigned   word_port = 0;
+  sr_sb_word_t   last_word;                 // last word of word_node on any port
+  longint        last_word_cycle = -1;
+  sr_sb_word_t   port_words[$];             // its words on word_port
+  longint        port_word_cycles[$];
+  record_entry_t record_log[$];
+
   // MANAGEMENT AGENT STATE
 
   typedef enum int {
@@ -449,6 +478,7 @@ module tb_mesh;
       end
       env.resolve_step();
       if (removal_node >= 0) removal_watch();
+      if (watch_on) pin_watch();
       agent_poll();
       for (int n = 0; n < node_count; n++) begin
         if (apb_manual[n]) apb_manual_step(n);
@@ -596,6 +626,7 @@ module tb_mesh;
       end
       OpReadLow: begin
         record_read[n]++;
+        record_log.push_back('{n, cycle, record_high[n], data});
         if (record_high[n][28:26] == RecordEpochChange) epoch_record[n][record_high[n][19:16]] = 1;
         env.record_seen(n, data, record_high[n]);
       end
@@ -2575,6 +2606,624 @@ module tb_mesh;
     check_counters_since_reset(nodes);
   endtask
 
+  // PIN WATCH
+
+  function automatic void pin_watch();
+    foreach (watch_node[i])
+      if (flit_out[watch_node[i]][watch_port[i]].valid)
+        watched.push_back('{cycle, watch_node[i], watch_port[i], flit_out[watch_node[i]][watch_port[i]],
+                            link_up[watch_node[i]][watch_port[i]]});
+    if (word_node < 0) return;
+    for (int p = 0; p < int'(NumNetPorts); p++)
+      if (sideband_out[word_node][p].valid) begin
+        last_word = sideband_out[word_node][p].word;
+        last_word_cycle = cycle;
+        break;
+      end
+    if (sideband_out[word_node][word_port].valid) begin
+      port_words.push_back(sideband_out[word_node][word_port].word);
+      port_word_cycles.push_back(cycle);
+    end
+  endfunction
+
+  function automatic void watch_pin(int unsigned n, int unsigned p);
+    watch_node.push_back(n);
+    watch_port.push_back(p);
+    watch_on = 1;
+  endfunction
+
+  // Head or tail of one packet sent on a watched pin
+  function automatic bit sent_flit(int unsigned n, int unsigned p, int unsigned id, bit tail, output pin_flit_t entry);
+    entry = '{default: '0};
+    foreach (watched[i]) begin
+      int unsigned flit_packet;
+      int unsigned flit_index;
+      if (watched[i].node != n || watched[i].port != p || !watched[i].up) continue;
+      if (watched[i].flit.poison && !watched[i].flit.head) continue;
+      flit_id(watched[i].flit, flit_packet, flit_index);
+      if (flit_packet == id && (tail ? watched[i].flit.tail : watched[i].flit.head)) begin
+        entry = watched[i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic longint sent_at(int unsigned n, int unsigned p, int unsigned id, bit tail);
+    pin_flit_t entry;
+    return sent_flit(n, p, id, tail, entry) ? entry.cycle : -1;
+  endfunction
+
+  // Outputs are final for the cycle just after the falling edge
+  task automatic next_cycle();
+    @(negedge clk);
+    #1;
+  endtask
+
+  // RECORD AND COUNTER CHECKS
+
+  // Packet records of one router from the given log entry on, after its queue is read out
+  task automatic packet_records_since(int unsigned n, int unsigned from, output record_entry_t found[$]);
+    found.delete();
+    apb_push(n, OpReadCount, RegRecordCount, '0);
+    do wait_cycles(1); while (apb_ops[n].size() != 0);
+    for (int i = from; i < record_log.size(); i++)
+      if (record_log[i].node == n && record_log[i].high[28:26] != RecordEpochChange) found.push_back(record_log[i]);
+  endtask
+
+  task automatic read_errors(int unsigned n, output logic [31:0] counts[$]);
+    int unsigned nodes[$];
+    logic [31:0] values[$];
+    counts.delete();
+    nodes.push_back(n);
+    for (int p = 0; p <= int'(NumNetPorts); p++) begin
+      read_registers(nodes, RegErrors + 12'(4 * p), values);
+      counts.push_back(values[0]);
+    end
+  endtask
+
+  function automatic string record_text(record_entry_t entry);
+    return $sformatf("kind %0d port %0d vc %0d src %s dst %s tag %h", entry.high[28:26], entry.high[25:22],
+                     entry.high[21:20], coords_str(entry.low[31:16], NumDims), coords_str(entry.low[15:0], NumDims),
+                     entry.high[15:0]);
+  endfunction
+
+  function automatic bit record_is(record_entry_t entry, sr_record_kind_e kind, int unsigned port,
+                                   logic [1:0] vc, int unsigned id);
+    return entry.high[28:26] == kind && entry.high[25:22] == port && entry.high[21:20] == vc &&
+           entry.low[31:16] == node_coords(env.packets[id].src) && entry.low[15:0] == node_coords(env.packets[id].dst) &&
+           entry.high[15:0] == env.packets[id].tag;
+  endfunction
+
+  int unsigned case_errors = 0;
+
+  function automatic void case_error(string text);
+    case_errors++;
+    $display("CASE ERROR cycle %0d %s", cycle, text);
+  endfunction
+
+  // ERRORS of one router rose by one on the listed ports and not at all elsewhere
+  function automatic void errors_rose(string name, int unsigned n, logic [31:0] counts_start[$], logic [31:0] counts_end[$],
+                                      int unsigned ports[$]);
+    for (int p = 0; p <= int'(NumNetPorts); p++) begin
+      logic [31:0] expected;
+      expected = counts_start[p];
+      foreach (ports[i]) if (ports[i] == p) expected++;
+      if (counts_end[p] != expected)
+        case_error($sformatf("%s: router %s ERRORS[%0d] read %0d, expected %0d (%0d before the case)", name,
+                             env.node_str(n), p, counts_end[p], expected, counts_start[p]));
+      else sr_tb_log::checks++;
+    end
+  endfunction
+
+  // CUT RECORDS
+
+  // A worm leaves an idle router for its x+ neighbor, and the link falls
+  // at the sender the given number of cycles after the head was sent
+  task automatic cut_once_case(int unsigned n, int unsigned flits, int unsigned fall, bit msg_class);
+    int unsigned   far;
+    int unsigned   id;
+    int unsigned   from;
+    int unsigned   ports[$];
+    string         name;
+    longint        start;
+    longint        took;
+    logic [31:0]   counts_start[$];
+    logic [31:0]   counts_end[$];
+    record_entry_t found[$];
+    pin_flit_t     head;
+    far = neighbor_of(n, 0);
+    name = $sformatf("%0d-flit worm, x+ down from h+%0d", flits, fall);
+    wait_indication_low(8000);
+    read_errors(n, counts_start);
+    from = record_log.size();
+    watched.delete();
+    id = env.add_packet(n, far, msg_class, flits, 1'b0);
+    arm_cut(n, 0, id, 0, fall, 2);
+    start = cycle;
+    while (cut_armed[n][0]) begin
+      if (cycle - start > 2000) sr_tb_log::fail($sformatf("%s: head of packet %0d never sent", name, id));
+      wait_cycles(1);
+    end
+    wait_cycles(fall + 4);
+    `SR_CHECK(sent_flit(n, 0, id, 0, head), $sformatf("%s: head of packet %0d not seen on the pins", name, id));
+    $display("%s: packet %0d head sent in cycle %0d on VC %0d", name, id, head.cycle, head.flit.vc);
+    foreach (watched[i])
+      if (watched[i].cycle <= head.cycle + 6)
+        $display("  cycle h+%0d: head %0d tail %0d poison %0d vc %0d link up %0d", watched[i].cycle - head.cycle,
+                 watched[i].flit.head, watched[i].flit.tail, watched[i].flit.poison, watched[i].flit.vc, watched[i].up);
+
+    wait_epoch(20000, took);
+    link_up_again(n, 0, cycle + 5, 3);
+    wait_cycles(20);
+    wait_epoch(20000, took);
+
+    packet_records_since(n, from, found);
+    read_errors(n, counts_end);
+    foreach (found[i]) $display("%s: router %s record %s", name, env.node_str(n), record_text(found[i]));
+    if (found.size() != 1 || !record_is(found[0], RecordCut, 1, head.flit.vc, id))
+      case_error($sformatf("%s: router %s has %0d packet records for packet %0d, expected one cut record (kind 1 port 1 vc %0d)",
+                           name, env.node_str(n), found.size(), id, head.flit.vc));
+    else sr_tb_log::checks++;
+    ports.push_back(1);
+    errors_rose(name, n, counts_start, counts_end, ports);
+  endtask
+
+  // A worm cut at the sender gets exactly one cut record, also when its tail
+  // is read in the cycle its VC sees the port down
+  task automatic test_cut_record_once(string name);
+    int unsigned n;
+    int unsigned ends[$];
+    n = interior_node();
+    fault_start();
+    watch_pin(n, 0);
+    cut_once_case(n, 4, 1, 1'b0);
+    cut_once_case(n, 5, 2, 1'b1);
+    ends.push_back(n);
+    ends.push_back(neighbor_of(n, 0));
+    fault_finish(name, ends);
+    `SR_CHECK(case_errors == 0, $sformatf("%0d cut record or counter errors, see CASE ERROR lines", case_errors));
+  endtask
+
+  // A worm crosses an interior router from x- to x+. Its source stops after
+  // three flits, the x- link falls once the head and two body flits are sent
+  // on x+, and the x+ link falls the given number of cycles after the head
+  task automatic cut_poisoned_case(int unsigned fall, bit msg_class);
+    int unsigned   n;
+    int unsigned   up;
+    int unsigned   far;
+    int unsigned   dst;
+    int unsigned   id;
+    int unsigned   from;
+    int unsigned   ports[$];
+    string         name;
+    longint        start;
+    longint        took;
+    logic [31:0]   counts_start[$];
+    logic [31:0]   counts_end[$];
+    record_entry_t found[$];
+    pin_flit_t     head;
+    pin_flit_t     arrival;
+    int unsigned   cuts;
+    int unsigned   truncations;
+    n = interior_node();
+    up = neighbor_of(n, 1);
+    far = neighbor_of(n, 0);
+    dst = (Radix > 3) ? neighbor_of(far, 0) : neighbor_of(far, 2);
+    name = $sformatf("17-flit worm from x-, x- down from h+3, x+ down from h+%0d", fall);
+    wait_indication_low(8000);
+    read_errors(n, counts_start);
+    from = record_log.size();
+    watched.delete();
+    env.pause_slot = up * 2 + msg_class;
+    env.pause_index = 3;
+    env.pause_until = cycle + 100_000;
+    id = env.add_packet(up, dst, msg_class, MaxFlits, 1'b0);
+
+    start = cycle;
+    while (!sent_flit(n, 0, id, 0, head)) begin
+      if (cycle - start > 2000) sr_tb_log::fail($sformatf("%s: head of packet %0d never sent", name, id));
+      next_cycle();
+    end
+    schedule_link(n, 1, head.cycle + 3, 1'b0);
+    schedule_link(up, 0, head.cycle + 5, 1'b0);
+    schedule_link(n, 0, head.cycle + fall, 1'b0);
+    schedule_link(far, 1, head.cycle + fall + 2, 1'b0);
+    while (cycle < head.cycle + 8) next_cycle();
+    `SR_CHECK(sent_flit(up, 0, id, 0, arrival), $sformatf("%s: head of packet %0d not seen leaving its source", name, id));
+    $display("%s: packet %0d head sent in cycle h = %0d on VC %0d, arrived on VC %0d", name, id, head.cycle,
+             head.flit.vc, arrival.flit.vc);
+    foreach (watched[i])
+      if (watched[i].node == n && watched[i].cycle <= head.cycle + 7)
+        $display("  cycle h+%0d: head %0d tail %0d poison %0d vc %0d link up %0d", watched[i].cycle - head.cycle,
+                 watched[i].flit.head, watched[i].flit.tail, watched[i].flit.poison, watched[i].flit.vc, watched[i].up);
+
+    // The case needs exactly the head and two body flits sent by the source
+    // and by the router, in h to h+2 at the router, so the poisoned tail
+    // follows them and is caught unsent
+    begin
+      int unsigned from_source;
+      int unsigned from_router;
+      from_source = 0;
+      from_router = 0;
+      foreach (watched[i]) begin
+        int unsigned flit_packet;
+        int unsigned flit_index;
+        if (!watched[i].up) continue;
+        flit_id(watched[i].flit, flit_packet, flit_index);
+        if (watched[i].flit.poison && !watched[i].flit.head) flit_packet = id;
+        if (flit_packet != id) continue;
+        if (watched[i].node == up) from_source++;
+        if (watched[i].node == n) begin
+          from_router++;
+          if (watched[i].cycle > head.cycle + 2)
+            case_error($sformatf("%s: flit sent on x+ in h+%0d, the case was not built", name, watched[i].cycle - head.cycle));
+        end
+      end
+      if (from_source != 3 || from_router != 3)
+        case_error($sformatf("%s: %0d flits sent by the source and %0d on x+, expected 3 each, the case was not built",
+                             name, from_source, from_router));
+    end
+
+    env.pause_until = cycle + 20;
+    wait_epoch(20000, took);
+    link_up_again(up, 0, cycle + 5, 3);
+    link_up_again(n, 0, cycle + 5, 3);
+    wait_cycles(20);
+    wait_epoch(20000, took);
+    env.pause_slot = -1;
+
+    packet_records_since(n, from, found);
+    read_errors(n, counts_end);
+    cuts = 0;
+    truncations = 0;
+    foreach (found[i]) begin
+      $display("%s: router %s record %s", name, env.node_str(n), record_text(found[i]));
+      if (record_is(found[i], RecordCut, 1, head.flit.vc, id)) cuts++;
+      if (record_is(found[i], RecordTruncation, 2, arrival.flit.vc, id)) truncations++;
+    end
+    if (found.size() != 2 || cuts != 1 || truncations != 1)
+      case_error($sformatf("%s: router %s has %0d packet records for packet %0d, %0d of them cut (kind 1 port 1 vc %0d) and %0d truncation (kind 3 port 2 vc %0d), expected exactly one of each",
+                           name, env.node_str(n), found.size(), id, cuts, head.flit.vc, truncations, arrival.flit.vc));
+    else sr_tb_log::checks++;
+    ports.push_back(1);
+    ports.push_back(2);
+    errors_rose(name, n, counts_start, counts_end, ports);
+  endtask
+
+  // A poisoned tail caught unsent on a failed x+ link ends a cut packet like
+  // any other tail, so the worm gets its truncation and its cut record
+  task automatic test_cut_record_poisoned(string name);
+    int unsigned n;
+    int unsigned ends[$];
+    n = interior_node();
+    fault_start();
+    watch_pin(n, 0);
+    watch_pin(neighbor_of(n, 1), 0);
+    cut_poisoned_case(5, 1'b0);
+    cut_poisoned_case(3, 1'b1);
+    cut_poisoned_case(4, 1'b0);
+    ends.push_back(n);
+    fault_finish(name, ends);
+    `SR_CHECK(case_errors == 0, $sformatf("%0d cut record or counter errors, see CASE ERROR lines", case_errors));
+  endtask
+
+  // REMOVAL WITH A FALLEN FIRST CANDIDATE
+
+  localparam int FillLead = 4;                // rounds before stable labels at which the fills start
+  int unsigned fallback_reached = 0;          // episodes with a head caught as the case needs
+  int unsigned fallback_late = 0;             // heads sent toward the removed node after the run
+  int unsigned fallback_toward = 0;           // toward set again after it was clear
+
+  // REMOVAL at the removed node is read every 16 cycles, so its completion is seen
+  function automatic void removal_poll(int unsigned removed, ref int unsigned mark);
+    if (removal_seen >= 0) return;
+    if (reads_done[removed] != mark && apb_value[removed][1]) begin
+      removal_seen = cycle;
+      $display("router %s: REMOVAL bit 1 read set at cycle %0d", env.node_str(removed), cycle);
+      return;
+    end
+    if (cycle % 16 == 0 && apb_ops[removed].size() == 0) begin
+      mark = reads_done[removed];
+      apb_push(removed, OpRead, RegRemoval, '0);
+    end
+  endfunction
+
+  // One removal of the y+ neighbor with x+ falling offset cycles after the run
+  task automatic fallback_episode(int unsigned episode, int offset, int unsigned router, int unsigned removed,
+                                  int unsigned sources[$], int unsigned targets[$], int below,
+                                  int unsigned holder_src, int unsigned holder_dst, int unsigned fill_dst);
+    sr_epoch_t   active;
+    sr_epoch_t   removal_epoch;
+    longint      start;
+    longint      drain_start;
+    longint      run_word;
+    longint      run_irq;
+    longint      run;
+    longint      drop;
+    longint      fill_sent;
+    longint      clear_at;
+    longint      toward_clear;
+    longint      took;
+    int unsigned mark;
+    int unsigned fills[2];
+    int          victims[2];
+    int          holders[2];
+    int unsigned source_of[2];
+    int unsigned waiting;
+    int unsigned caught;
+    int unsigned diameter;
+
+    diameter = env.mesh.diameter;
+    wait_cycles(400);
+    watched.delete();
+    port_words.delete();
+    port_word_cycles.delete();
+    for (int c = 0; c < 2; c++) begin
+      source_of[c] = sources[(episode + c) % sources.size()];
+      victims[c] = -1;
+      holders[c] = -1;
+    end
+    active = run_epoch[router];
+    removal_epoch = active + 1;
+    mark = reads_done[removed];
+    removal_node = removed;
+    removal_seen = -1;
+    env.node_removing(removed);
+    env.set_node_removed(removed, 1'b1);
+    apb_push(removed, OpWrite, RegRemoval, 32'h1);
+    start = cycle;
+    $display("episode %0d: removal of router %s commanded at cycle %0d, router %s runs epoch %0d", episode,
+             env.node_str(removed), cycle, env.node_str(router), active);
+
+    // Fills start a few rounds before the router's labels of the removal epoch are stable
+    while (!(last_word_cycle > start && last_word.epoch == removal_epoch &&
+             int'(last_word.stability) + FillLead >= int'(diameter))) begin
+      if (cycle - start > 4000) sr_tb_log::fail($sformatf("episode %0d: router %s never labels epoch %0d", episode,
+                                                          env.node_str(router), removal_epoch));
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+
+    // 17 flits on VC0 of class 0 and then 8 on VC0 of class 1 leave neither VC
+    // a credit under the share limit, so the next head on either waits
+    fills[0] = env.add_packet(router, fill_dst, 1'b0, MaxFlits, 1'b0);
+    while (sent_at(router, 0, fills[0], 1) < 0) begin
+      if (cycle - start > 6000) sr_tb_log::fail($sformatf("episode %0d: first fill never sent", episode));
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+    fill_sent = sent_at(router, 0, fills[0], 0);
+    fills[1] = env.add_packet(router, fill_dst, 1'b1, 8, 1'b0);
+    while (sent_at(router, 0, fills[1], 0) < 0) begin
+      if (cycle - start > 6000) sr_tb_log::fail($sformatf("episode %0d: second fill never sent", episode));
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (source_of[c] == router) continue;
+      if (int'(source_of[c]) == below) holders[c] = env.add_packet(holder_src, holder_dst, c[0], MaxFlits, 1'b0);
+      else victims[c] = env.add_packet(source_of[c], targets[(episode + c) % targets.size()], c[0], 4, 1'b0);
+    end
+    while (sent_at(router, 0, fills[1], 1) < 0) begin
+      if (cycle - start > 6000) sr_tb_log::fail($sformatf("episode %0d: second fill never ended", episode));
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+    for (int c = 0; c < 2; c++)
+      if (source_of[c] == router)
+        victims[c] = env.add_packet(router, targets[(episode + c) % targets.size()], c[0], 4, 1'b0);
+
+    // The y- victim leaves its source while the holder keeps that source's x+ VC
+    for (int c = 0; c < 2; c++) begin
+      if (holders[c] < 0) continue;
+      while (sent_at(below, 0, holders[c], 0) < 0) begin
+        if (cycle - start > 6000) sr_tb_log::fail($sformatf("episode %0d: holder never sent", episode));
+        removal_poll(removed, mark);
+        next_cycle();
+      end
+      victims[c] = env.add_packet(below, targets[(episode + c) % targets.size()], c[0], 4, 1'b0);
+    end
+
+    // The run, from the first word of the removal epoch with settled set
+    while (!(last_word_cycle > start && last_word.epoch == removal_epoch && last_word.settled >= 1)) begin
+      if (cycle - start > 8000) sr_tb_log::fail($sformatf("episode %0d: router %s never runs epoch %0d", episode,
+                                                          env.node_str(router), removal_epoch));
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+    run_word = last_word_cycle - 2;
+    drop = run_word + offset;
+    $display("episode %0d: router %s runs epoch %0d in cycle %0d by its words, first fill sent in %0d", episode,
+             env.node_str(router), removal_epoch, run_word, fill_sent);
+    link_down(router, 0, drop, 2);
+    while (cycle < drop) begin
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+
+    // A head still at the router with an old route was allocated before the
+    // run, and on x+ because y+ is idle
+    drain_start = -1;
+    foreach (port_words[i])
+      if (drain_start < 0 && port_words[i].epoch == removal_epoch && int'(port_words[i].stability) >= int'(diameter))
+        drain_start = port_word_cycles[i];
+    waiting = 0;
+    caught = 0;
+    for (int c = 0; c < 2; c++) begin
+      int unsigned id;
+      bit          old_route;
+      if (victims[c] < 0) continue;
+      id = victims[c];
+      if (env.packets[id].state != PacketInNetwork || env.packets[id].at_node != router) continue;
+      waiting++;
+      if (source_of[c] == router)
+        old_route = drain_start < 0 || env.packets[id].injected < drain_start - 1;
+      else
+        old_route = env.packets[id].epoch != removal_epoch && env.packets[id].route.cand_valid == 2'b11 &&
+                    env.packets[id].route.cand_port[1] == sr_port_t'(3);
+      if (old_route) caught++;
+      if (source_of[c] == router)
+        $display("episode %0d: packet %0d class %0d waits at %s at the drop, taken in cycle %0d, labels stable from %0d, %s",
+                 episode, id, c, env.node_str(router), env.packets[id].injected, drain_start,
+                 old_route ? "old route" : "new route");
+      else
+        $display("episode %0d: packet %0d class %0d from %s waits at %s at the drop, route %s epoch %0d, %s", episode,
+                 id, c, env.node_str(env.packets[id].src), env.node_str(router), route_str(env.packets[id].route),
+                 env.packets[id].epoch, old_route ? "old route" : "new route");
+    end
+    if (caught != 0) fallback_reached++;
+    while (run_epoch[router] != removal_epoch && cycle < drop + 100) begin
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+    run_irq = (run_epoch[router] == removal_epoch) ? run_cycle[router] : -1;
+
+    // Completion at the removed node, watched for 300 cycles, then the link
+    // comes back and the command is cleared
+    while (removal_seen < 0) begin
+      if (cycle - start > 12000) sr_tb_log::fail($sformatf("episode %0d: REMOVAL bit 1 not set", episode));
+      removal_poll(removed, mark);
+      next_cycle();
+    end
+    wait_cycles(300);
+    link_up_again(router, 0, cycle + 1, 3);
+    wait_epoch(20000, took);
+    clear_at = cycle;
+    removal_node = -1;
+    removal_seen = -1;
+    apb_push(removed, OpWrite, RegRemoval, '0);
+    env.set_node_removed(removed, 1'b0);
+    env.node_removed[removed] = 0;
+    wait_cycles(20);
+    wait_epoch(20000, took);
+
+    $display("episode %0d: run in cycle %0d by the agent, %0d by the words, labels stable from %0d, fill sent in %0d, x+ down in %0d (run + %0d), %0d of 2 victims waiting, %0d with an old route",
+             episode, run_irq, run_word, drain_start, fill_sent, drop, offset, waiting, caught);
+
+    // No head toward the removed node from two cycles after the run, the
+    // earliest a head allocated in the cycle of the run is on the pins. The
+    // run is taken from the words, whose settled count is set at the
+    // earliest in the word built in the cycle after the run, so it is never
+    // early. The agent's run cycle is shown beside it.
+    run = run_word;
+    foreach (watched[i])
+      if (watched[i].node == router && watched[i].port == 2 && watched[i].up && watched[i].flit.head &&
+          watched[i].cycle < clear_at) begin
+        int unsigned id;
+        int unsigned index;
+        flit_id(watched[i].flit, id, index);
+        if (watched[i].cycle >= run + 2) begin
+          fallback_late++;
+          $display("LATE HEAD episode %0d: packet %0d left %s on y+ toward the removed node in cycle %0d = run + %0d, x+ down at run + %0d",
+                   episode, id, env.node_str(router), watched[i].cycle, watched[i].cycle - run, drop - run);
+        end else begin
+          $display("episode %0d: packet %0d left on y+ in cycle %0d = run %0d", episode, id, watched[i].cycle,
+                   watched[i].cycle - run);
+        end
+      end
+
+    // toward falls at most once after the run
+    toward_clear = -1;
+    foreach (port_words[i]) begin
+      if (port_word_cycles[i] >= clear_at) break;
+      if (toward_clear < 0 && port_words[i].epoch == removal_epoch && port_words[i].settled >= 1 && !port_words[i].toward)
+        toward_clear = port_word_cycles[i];
+      else if (toward_clear >= 0 && port_words[i].toward) begin
+        fallback_toward++;
+        $display("TOWARD episode %0d: word of %s on y+ in cycle %0d sets toward, clear after the run since cycle %0d",
+                 episode, env.node_str(router), port_word_cycles[i], toward_clear);
+        break;
+      end
+    end
+  endtask
+
+  // Heads at the router for nodes ahead in x+ and y+ are allocated on x+,
+  // whose neighbor keeps every flit 150 to 300 cycles, when the y+ neighbor
+  // is removed. The x+ link then falls 5 to 40 cycles after the router runs
+  // the removal epoch. No output VC toward the removed node may be allocated
+  // from the run on, so those heads must not fall back to y+.
+  task automatic test_removal_fallback(string name);
+    int unsigned router;
+    int unsigned removed;
+    int unsigned upstream;
+    int          below;
+    int unsigned holder_src;
+    int unsigned holder_dst;
+    int unsigned fill_dst;
+    int unsigned sources[$];
+    int unsigned targets[$];
+    int unsigned ends[$];
+    int          offsets[$];
+    int          link;
+
+    // On the 3x3x3x3 mesh the guard refuses y+ from (1,1,1,1) for every
+    // node ahead in x and y, so the router sits in row y = 0 there
+    if (NumDims == 4) begin
+      router = node_at(1, 0, 1, 1);
+      below = -1;
+      targets = '{node_at(2, 1, 1, 1), node_at(2, 2, 1, 1)};
+      fill_dst = node_at(2, 2, 1, 1);
+      holder_src = 0;
+      holder_dst = 0;
+    end else begin
+      router = node_at(1, 1, 1, 0);
+      below = node_at(1, 0, 1, 0);
+      targets = '{node_at(2, 2, 1, 0), node_at(3, 2, 1, 0), node_at(2, 3, 1, 0), node_at(3, 3, 1, 0)};
+      fill_dst = node_at(3, 3, 1, 0);
+      holder_src = node_at(0, 0, 1, 0);
+      holder_dst = node_at(3, 0, 1, 0);
+    end
+    removed = neighbor_of(router, 2);
+    upstream = neighbor_of(router, 1);
+    sources.push_back(router);
+    sources.push_back(upstream);
+    if (below >= 0) sources.push_back(below);
+
+    // Every victim and fill is offered x+ and then y+ at the router
+    foreach (targets[i]) begin
+      sr_route_t route;
+      route = env.mesh.route_at(node_coords(router), PortLocal, 1'b0, 1'b1, node_coords(targets[i]), 2'd0, NetInc,
+                                1'b0, 1'b0);
+      `SR_CHECK(route.cand_valid == 2'b11 && route.cand_port[0] == sr_port_t'(1) && route.cand_port[1] == sr_port_t'(3),
+                $sformatf("route at %s for %s is %s, not x+ then y+", env.node_str(router), env.node_str(targets[i]),
+                          route_str(route)));
+    end
+
+    fault_start();
+    link = sr_tb_hold::find($sformatf("tb_mesh.g_node[%0d].g_dim[0].g_link.u_link", router));
+    `SR_CHECK(link >= 0, $sformatf("no link partner enrolled for the x+ link of the router, names look like %s",
+                                   sr_tb_hold::names.size() != 0 ? sr_tb_hold::names[0] : "nothing"));
+    sr_tb_hold::link = link;
+    sr_tb_hold::to_a = 1;
+    sr_tb_hold::min_cycles = 150;
+    sr_tb_hold::max_cycles = 300;
+    watch_pin(router, 0);
+    watch_pin(router, 2);
+    if (below >= 0) watch_pin(below, 0);
+    word_node = router;
+    word_port = 2;
+
+    offsets = '{5, 12, 20, 30, 40};
+    foreach (offsets[e])
+      fallback_episode(e, offsets[e], router, removed, sources, targets, below, holder_src, holder_dst, fill_dst);
+
+    ends.push_back(router);
+    ends.push_back(removed);
+    fault_finish(name, ends);
+    sr_tb_log::measure({name, "_late_heads"}, real'(fallback_late), "heads", "0");
+    sr_tb_log::measure({name, "_episodes_built"}, real'(fallback_reached), "episodes", "at least 1");
+    `SR_CHECK(fallback_reached > 0, "no episode had a head with an old route allocated on x+ when x+ fell, so the case was not built");
+    `SR_CHECK(fallback_late == 0,
+              $sformatf("%0d heads left toward the removed node two or more cycles after the run, see LATE HEAD lines",
+                        fallback_late));
+    `SR_CHECK(fallback_toward == 0,
+              $sformatf("%0d episodes set toward again after it was clear, see TOWARD lines", fallback_toward));
+    `SR_CHECK(removal_late_in == 0 && removal_late_out == 0 && removal_late_eject == 0,
+              $sformatf("%0d flits reached, %0d left and %0d were ejected at the removed router after completion",
+                        removal_late_in, removal_late_out, removal_late_eject));
+  endtask
+
   // MAIN
 
   initial begin
@@ -2643,6 +3292,9 @@ module tb_mesh;
       "join_9":             test_join(test_name, 9);
       "far_face_turn":      test_far_face_turn();
       "removal_allocated":  test_removal_allocated();
+      "removal_fallback":   test_removal_fallback(test_name);
+      "cut_record_once":    test_cut_record_once(test_name);
+      "cut_record_poisoned": test_cut_record_poisoned(test_name);
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
