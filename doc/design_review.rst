@@ -467,7 +467,7 @@ The completion rule of Node removal and the ``toward`` bit of Sideband were give
      - Node (1,1,1) of the 4x4x4 mesh is removed. At its x- neighbor a head with a route of an older epoch has x+ toward the node and y+ as candidates. x+ is held, so the head is allocated on y+ and waits for a credit. The drain lets the neighbor run the removal epoch, the other worm on x+ ends, ``toward`` falls and the node completes. A few cycles later the y+ link falls, the unsent head waits again, prefers its other candidate and is allocated toward the node, which takes the packet after completion.
      - serious
      - A head that returns to waiting with an epoch older than ``active``, after its port went down whether or not it was read, is re-routed from the router's own word as at decode (Heads and epochs).
-     - ``ip3d_x_retreat_epoch_seed1``, ``ip3d_y_retreat_epoch_seed2``, ``ip4d_w_retreat_epoch_seed3``, ``ip4d_x_retreat_epoch_seed4`` (input port bench), assertions ``StaleReturnReroutes`` and ``TowardStaysClear``.
+     - ``ip3d_x_retreat_epoch_seed1``, ``ip3d_y_retreat_epoch_seed2``, ``ip4d_w_retreat_epoch_seed3``, ``ip4d_x_retreat_epoch_seed4`` (input port bench), ``removal_fallback_3d`` and ``removal_fallback_4d`` (mesh), assertions ``StaleReturnReroutes`` and ``TowardStaysClear``.
    * - N2
      - A node being removed loses its last live link while a worm leaves on it. With no live link it ends a round every cycle and can complete about seven cycles after the fall on a 2x2x2 mesh, while a body flit of the cut worm reaches the neighbor two cycles later. The packet is cut and reported, so nothing is lost without a record. By the same hand count the 4x4x4 and 3x3x3x3 meshes complete a cycle or two after the flit arrives.
      - minor
