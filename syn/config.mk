@@ -31,6 +31,11 @@ SR_UTILIZATION_sr_pnr_vc_alloc     = 40
 export CORE_UTILIZATION = $(or $(SR_UTILIZATION_$(DESIGN_NAME)),50)
 export PLACE_DENSITY    = 0.60
 
+# Hold is repaired to 25 ps, because the BC hold slack of the unit outputs
+# comes out up to 18 ps lower after detailed routing than the global route
+# estimate the repair works from
+export HOLD_SLACK_MARGIN = 25
+
 # Reset timed from the clock tree step on, and the worst paths per corner
 # for make pnr-report
 export PRE_CTS_TCL           = $(SR_ROOT)/syn/pnr_reset.tcl

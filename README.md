@@ -84,7 +84,19 @@ The label and epoch protocol was model-checked in rumur before its RTL: the mess
 
 The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on this version, the 4D figures on the version before.
 
-The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time, so the budgets of the two units on a path add up to the 1.875 ns period, and the reset is timed from the clock tree step on. Which units have completed their layout is in Known issues.
+The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from. The reset is timed from the clock tree step on.
+
+The table gives the seven units laid out on this version by `make pnr`, two units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The input port, local input, label engine and reconfiguration controller were not laid out on this version.
+
+| unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC violations | unrouted nets | run time (min) |
+|---|---|---|---|---|---|---|---|---|---|
+| register block | 4,751 | 624.5 | +32.2 | +227.1 | +36.3 | +15.4 | 0 | 0 | 14.4 |
+| crossbar | 9,543 | 888.2 | +173.6 | +330.5 | +67.2 | +33.8 | 0 | 0 | 24.6 |
+| route computation | 568 | 50.8 | +218.0 | +610.2 | +72.2 | +33.0 | 0 | 0 | 4.7 |
+| VC allocator | 17,630 | 1,744.8 | -423.3 | +156.5 | +38.6 | +8.8 | 0 | 0 | 45.6 |
+| switch allocator | 6,753 | 667.6 | +23.7 | +216.8 | +51.1 | +9.4 | 0 | 0 | 28.0 |
+| local output | 5,018 | 748.4 | +6.0 | +52.3 | +41.1 | +9.6 | 0 | 0 | 15.3 |
+| output port | 8,391 | 1,207.2 | -124.4 | +50.9 | +49.5 | +7.2 | 0 | 0 | 23.0 |
 
 ## Known issues
 
@@ -102,6 +114,6 @@ The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,0
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered.
-- `make pnr` has passed for three units: the register block (4,714 cells, setup +79.1 ps WC and +249.4 ps BC, hold +12.4 ps WC and +1.6 ps BC, no DRC violation or unrouted net). The switch allocator (6,425 cells) meets setup at both corners but misses hold by 10.8 ps at the BC corner, from an `st_grant_o` register to its output. The crossbar (9,543 cells, setup +173.6 ps WC, hold +53.8 ps BC) and the route computation (568 cells, setup +218.0 ps WC, hold +53.0 ps BC) pass on this version with no DRC violation or unrouted net. The input port misses setup after placement by 254.7 ps, from `va_grant_i` to `sa_req_o`, because the SDC budgets `sa_req_o` at a quarter of the period and the path needs about 442 ps. The other units have not completed their layout.
+- The VC allocator and the output port miss setup at the WC corner after `make pnr` on this version, and the other five units laid out pass (table above). The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o`. The SDC gives that path 0.40 of the period (750 ps), and the candidate choice on the free mask followed by the output VC arbiters takes about 1,170 ps through some twenty gates. The miss was already 424 ps at floorplan. The output port misses by 124.4 ps, from `sel_i` to `ovc_credit_o`. That path has 0.20 of the period (375 ps) and takes about 500 ps, because the grant decides which VC is charged and the pool and share selects wait on it. Both misses are of the logic, not of placement or of hold repair. The input port, local input, label engine and reconfiguration controller have not been laid out on this version.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
 - `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
