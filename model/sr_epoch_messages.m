@@ -33,6 +33,7 @@ type
     unsafe: Labels;
     count: Count;
     removed: boolean;
+    behind: boolean;                  -- outside idle with a far port
   end;
 
   Kept: record
@@ -59,6 +60,8 @@ type
     parked: boolean;                  -- head whose only port is down
     deferred: boolean;                -- trigger held until a target seven ahead runs
     far: array [Port] of Epoch;       -- far word heard on the port, else undefined
+    behind_word: array [Port] of Epoch;  -- epoch of a flagged word heard on the port, else undefined
+    flagged: boolean;                 -- behind flag of the last word built
   end;
 
   TriggerEntry: record
@@ -91,6 +94,11 @@ var
   moves_left: 0..MOVES;
   join: boolean;                                  -- the z = 0 layer is cut off and joins
   join_fault: boolean;                            -- a link of the losing part may still fail
+  ahead_run: boolean;                             -- a router seven ahead drains on a held port
+  hold_node: Node;                                -- drain held there, else undefined
+  hold_port: Port;
+  hold_fallen: boolean;                           -- the held port's link has fallen
+  hold_used: boolean;                             -- the held port is in use
 
 -- MESH
 function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
@@ -201,9 +209,33 @@ begin
   return beats(e, router[n].epoch) & distance(e, router[n].active) >= HALF;
 end;
 
+-- runs whose labels can count a neighbor as safe before it catches up
+function relaxed(): boolean;
+begin
+  return join | ahead_run;
+end;
+
 function settle_bound(): 0..SETTLE_JOIN;
 begin
-  if join then return SETTLE_JOIN; else return SETTLE; endif;
+  if relaxed() then return SETTLE_JOIN; else return SETTLE; endif;
+end;
+
+-- a far port, and a port whose last word is flagged and beaten by the target, are
+-- left out of the rounds
+function left_out(n: Node; p: Port): boolean;
+begin
+  return !isundefined(router[n].far[p]) |
+         (!isundefined(router[n].behind_word[p]) & beats(router[n].epoch, router[n].behind_word[p]));
+end;
+
+function holds(n: Node): boolean;
+begin
+  return !isundefined(hold_node) & n = hold_node;
+end;
+
+function route_epoch(n: Node): Epoch;
+begin
+  if router[n].phase = Drain then return router[n].epoch; else return router[n].active; endif;
 end;
 
 -- PN RULE
@@ -227,7 +259,7 @@ begin
   endfor;
   for i: 0..LOG_SIZE-1 do
     if i < log_count then
-      if join | not_newer(trigger_log[i].epoch, e) then
+      if relaxed() | not_newer(trigger_log[i].epoch, e) then
         if trigger_log[i].removal then
           gone[trigger_log[i].node] := true;
         else
@@ -264,6 +296,7 @@ var w: Word;
 begin
   w.epoch := router[n].epoch;
   w.removed := router[n].removed;
+  w.behind := router[n].phase != Idle & exists p: Port do router[n].link_up[p] & !isundefined(router[n].far[p]) endexists;
   if router[n].phase = Idle then
     w.unsafe := router[n].act;
     w.count := DIAMETER;
@@ -310,8 +343,9 @@ var
   reach: array [Node] of boolean;
   grew: boolean;
 begin
-  -- the parts number their epochs apart, so the join runs check labels once settled
-  if join then return; endif;
+  -- the parts number their epochs apart, and a flagged neighbor is counted as safe until
+  -- it catches up, so these runs check labels once settled
+  if relaxed() then return; endif;
   fixpoint(router[n].epoch, fix);
   assert router[n].shadow = fix[n] "stable labels differ from the PN fixpoint";
   for p: Port do
@@ -360,7 +394,7 @@ begin
   next := DIAMETER;
   if router[n].count < DIAMETER then next := router[n].count + 1; endif;
   for p: Port do
-    if router[n].link_up[p] & isundefined(router[n].far[p]) then
+    if router[n].link_up[p] & !left_out(n, p) then
       if !router[n].fresh[p] then
         complete := false;
       elsif router[n].kept_new[p].count < next then
@@ -436,6 +470,11 @@ begin
   router[n].pending[p] := alive[n][p];
   router[n].neighbor_removed[p] := false;
   undefine router[n].far[p];
+  undefine router[n].behind_word[p];
+  if holds(n) & p = hold_port then
+    hold_used := false;
+    if !alive[n][p] then hold_fallen := true; endif;
+  endif;
   if !alive[n][p] then
     undefine router[n].kept_active[p];
     if park then
@@ -463,6 +502,13 @@ begin
   undefine inbox[n][p];
   if !router[n].link_up[p] then return; endif;   -- link controller drops it
 
+  -- a stable word of the route epoch or a newer one puts the port in use
+  if holds(n) & p = hold_port & w.count = DIAMETER &
+     (w.epoch = route_epoch(n) | newer(w.epoch, route_epoch(n))) then
+    hold_used := true;
+  endif;
+
+  if w.behind then router[n].behind_word[p] := w.epoch; else undefine router[n].behind_word[p]; endif;
   undefine router[n].far[p];
   if is_far(n, w.epoch) then
     router[n].far[p] := w.epoch;     -- kept until it can be started
@@ -472,7 +518,8 @@ begin
     start_epoch(n, w.epoch);
   endif;
   if w.epoch != router[n].epoch then
-    return;                          -- older word, sender catches up
+    round_check(n);                  -- older word, sender catches up or is left out
+    return;
   endif;
 
   changed := w.removed & !router[n].neighbor_removed[p];
@@ -482,13 +529,13 @@ begin
   -- a port left out of the run counting as safe
   if router[n].phase = Idle then
     if isundefined(router[n].kept_active[p][0]) then
-      assert join "word on a port that was down when the epoch ran";
+      assert relaxed() "word on a port that was down when the epoch ran";
       for s: Sub do previous[s] := false; endfor;
     else
       previous := router[n].kept_active[p];
     endif;
     if changed | previous != w.unsafe then
-      assert join "neighbor labels changed in an epoch already run";
+      assert relaxed() "neighbor labels changed in an epoch already run";
       router[n].kept_active[p] := w.unsafe;
       start_epoch(n, (router[n].epoch + 1) % EPOCHS);
     endif;
@@ -509,7 +556,7 @@ begin
   changed := changed | labels != router[n].shadow;
   if changed then
     -- during a join a held trigger can change the labels of a draining epoch
-    assert join | router[n].phase = Labeling "labels changed after stability was declared";
+    assert relaxed() | router[n].phase = Labeling "labels changed after stability was declared";
     router[n].phase := Labeling;
     router[n].shadow := labels;
     router[n].count := 0;
@@ -617,6 +664,23 @@ begin
   endfor;
 end;
 
+-- the drain is held until the held port has fallen and is in use again
+function drain_held(n: Node): boolean;
+begin
+  return holds(n) & !(hold_fallen & router[n].link_up[hold_port] & hold_used);
+end;
+
+-- the flag change is sent like any other change of the word
+procedure update_flag(n: Node);
+var w: Word;
+begin
+  w := word_of(n);
+  if w.behind != router[n].flagged then
+    router[n].flagged := w.behind;
+    mark_pending(n);
+  endif;
+end;
+
 -- CYCLE
 function slow(n: Node; p: Port): boolean;   -- two-slot direction into n on port p
 begin
@@ -698,21 +762,31 @@ begin
   endfor;
 
   for n: Node do
-    -- a router whose every live neighbor is far ends a round every cycle
+    -- a router whose every live neighbor is left out ends a round every cycle
     if router[n].phase = Labeling &
-       forall p: Port do !router[n].link_up[p] | !isundefined(router[n].far[p]) endforall then
+       forall p: Port do !router[n].link_up[p] | left_out(n, p) endforall then
       round_check(n);
+    endif;
+    -- in draining a kept word of the target with the diameter minus one puts the port in use
+    if holds(n) & router[n].phase = Drain & !isundefined(router[n].kept_new[hold_port].count) then
+      if router[n].kept_new[hold_port].count + 1 >= DIAMETER then hold_used := true; endif;
     endif;
     if router[n].phase = Drain & router[n].old_heads > 0 then
       router[n].old_heads := router[n].old_heads - 1;
     endif;
-    if router[n].phase = Drain & router[n].old_heads = 0 then
+    if router[n].phase = Drain & router[n].old_heads = 0 & !drain_held(n) then
+      if holds(n) then
+        undefine hold_node;
+        undefine hold_port;
+        hold_fallen := false;
+        hold_used := false;
+      endif;
       run_epoch(n);
     endif;
   endfor;
   if quiet < settle_bound() then
     quiet := quiet + 1;
-    if join & quiet = settle_bound() then check_joined(); endif;
+    if relaxed() & quiet = settle_bound() then check_joined(); endif;
   endif;
 
   for n: Node do
@@ -724,6 +798,7 @@ begin
     endfor;
   endfor;
 
+  for n: Node do update_flag(n); endfor;
   send_words();
 end;
 
@@ -762,7 +837,7 @@ end;
 
 ruleset k: LinkSite; skew: Skew; park: boolean do
   rule "link goes down"
-    k < 4 & events_left = EVENTS & alive[site_node(k)][site_port(k)] & isundefined(late_node) &
+    k < 4 & (ahead_run -> k = 3) & events_left = EVENTS & alive[site_node(k)][site_port(k)] & isundefined(late_node) &
     router[site_node(k)].link_up[site_port(k)] &
     router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))] &
     (park -> router[site_node(k)].old_heads + router[site_node(k)].new_heads > 0)
@@ -777,7 +852,8 @@ ruleset k: LinkSite; skew: Skew; park: boolean do
   end;
 
   rule "link comes up"
-    k < 4 & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] & isundefined(late_node) & !park &
+    k < 4 & (ahead_run -> k = 3) & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] &
+    isundefined(late_node) & !park &
     !router[site_node(k)].link_up[site_port(k)] &
     !router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))]
   ==>
@@ -813,7 +889,7 @@ endruleset;
 
 ruleset n: Node do
   rule "node removal"
-    events_left = EVENTS & removal_site(n) & !router[n].removed
+    !ahead_run & events_left = EVENTS & removal_site(n) & !router[n].removed
   ==>
   begin
     events_left := events_left - 1;
@@ -833,7 +909,7 @@ ruleset n: Node do
 endruleset;
 
 rule "adjacent nodes removed in one cycle"
-  events_left = EVENTS & !router[node_at(0, 0, 1)].removed & !router[node_at(0, 1, 1)].removed
+  !ahead_run & events_left = EVENTS & !router[node_at(0, 0, 1)].removed & !router[node_at(0, 1, 1)].removed
 ==>
 begin
   events_left := events_left - 1;
@@ -862,10 +938,16 @@ endruleset;
 -- mode 0 is the fault run. Modes 1 to 4 cut z = 0 off with its epoch 8 or 9
 -- after the rest (1, 2) or before it (3, 4), and the link back is the one event.
 -- Mode 5 is mode 2 with a link of the losing part failing during the join.
-procedure start_run(pattern: 0..1; mode: 0..5);
-var fix: LabelMap;
+-- Mode 6 starts (0,1,1) labeling 7 epochs ahead of its active one while the rest runs
+-- the epoch before, with its drain held until its z+ port has fallen and is in use again.
+-- The fault and the link back up are the two events, on that port.
+procedure start_run(pattern: 0..1; mode: 0..6);
+var
+  fix: LabelMap;
+  r: Node;
 begin
-  join := mode != 0;
+  join := mode != 0 & mode != 6;
+  ahead_run := mode = 6;
   join_fault := mode = 5;
   latency_pattern := pattern;
   undefine wire;
@@ -874,7 +956,11 @@ begin
   undefine late_delay;
   if join then events_left := 1; else events_left := EVENTS; endif;
   quiet := settle_bound();
-  moves_left := MOVES;
+  if ahead_run then moves_left := 0; else moves_left := MOVES; endif;
+  undefine hold_node;
+  undefine hold_port;
+  hold_fallen := false;
+  hold_used := false;
   log_count := 0;
   undefine trigger_log;
   undefine inbox;
@@ -891,6 +977,7 @@ begin
       case 2, 5: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 3: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
+      case 6: router[n].epoch := (START_EPOCH + 6) % EPOCHS;
     endswitch;
     router[n].active := router[n].epoch;
     undefine router[n].far;
@@ -915,12 +1002,24 @@ begin
     router[n].new_heads := 0;
     router[n].parked := false;
     router[n].deferred := false;
+    undefine router[n].behind_word;
+    router[n].flagged := false;
   endfor;
-  router[node_at(0, 0, 1)].new_heads := 1;
-  router[node_at(0, 1, 1)].new_heads := 1;
+  if ahead_run then
+    -- the six epochs before were drained here and run by the rest, and the seventh starts
+    r := node_at(0, 1, 1);
+    router[r].active := START_EPOCH;
+    start_epoch(r, (START_EPOCH + 7) % EPOCHS);
+    hold_node := r;
+    hold_port := 4;
+    hold_used := true;
+  else
+    router[node_at(0, 0, 1)].new_heads := 1;
+    router[node_at(0, 1, 1)].new_heads := 1;
+  endif;
 end;
 
-ruleset pattern: 0..1; mode: 0..5 do
+ruleset pattern: 0..1; mode: 0..6 do
 startstate
 begin
   start_run(pattern, mode);
@@ -940,7 +1039,7 @@ invariant "epochs stay comparable"
   endforall endforall;
 
 invariant "every router runs the newest epoch within the settle bound"
-  quiet = settle_bound() & (join -> events_left = 0) ->
+  quiet = settle_bound() & (relaxed() -> events_left = 0) ->
   forall a: Node do
     router[a].phase = Idle & router[a].old_heads = 0 &
     forall b: Node do router[b].active = router[a].active | (join & !same_part(a, b)) endforall

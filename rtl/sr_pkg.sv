@@ -143,7 +143,8 @@ package sr_pkg;
   // SIDEBAND
 
   typedef struct packed {
-    logic [1:0]                         reserved;
+    logic                               reserved;
+    logic                               behind;   // outside idle with a far word on a live port
     logic                               toward;   // the output port on this link is in use
     logic [StabilityWidth-1:0]          settled;  // hops out to which every router runs this epoch
     logic                               removal;
