@@ -444,12 +444,13 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - Epoch ``a`` beats epoch ``b`` when ``a`` is newer than ``b``, or when ``(a - b) mod 16`` is 8 and bit 3 of ``a`` is set.
 - A neighbor word is far when its epoch beats ``target`` and ``(epoch - active) mod 16`` is 8 to 15. It cannot be started, because ``target`` would then lie more than seven epochs after ``active``.
 - In idle a far word starts ``active + 1``, as a newer neighbor epoch would. A newer word on another port takes precedence.
+- Outside idle a far word exactly eight epochs after ``target`` starts ``target + 1`` in the same way, unless ``target`` is seven epochs after ``active``.
 - Outside idle a port whose last word is far is left out of the rounds and of the lowest neighbor count. The neighbor counts as safe, as any neighbor with no kept word of the target epoch, and the router labels and runs its target epoch with the rest of its part. A router whose every live neighbor is far ends a round every cycle.
 - After that run the far epoch is at most eight epochs after ``active``. At eight it is still far and the router steps once more, and otherwise it is newer and the router starts it. A router of the losing part therefore runs at most two epochs of its own before it starts the winning one.
 - Outside idle a router sets ``behind`` in its words while the last word received on one of its live ports is far.
 - Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as safe while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
 
-The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch or newer (see Sideband). The neighbor leaves the flagged router out of its rounds and reaches stable labels, the port comes into use, and the router drains, runs its target and then starts the far epoch or steps toward it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on. When the far epoch lies exactly eight epochs after the router's route epoch it is not newer than it, so the port does not come into use before the run. A head that waits for that port ahead of an old-epoch head in its VC then holds the run for good, and this version does not resolve that case.
+The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch or newer (see Sideband). The neighbor leaves the flagged router out of its rounds and reaches stable labels, the port comes into use, and the router drains, runs its target and then starts the far epoch or steps toward it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on. A far epoch exactly eight after ``target`` is not newer than the route epoch in draining, which is why such a word starts ``target + 1``. A router whose target is already seven ahead cannot step. When its far neighbor's epoch lies eight after that target, a head that waits for the port ahead of an old-epoch head in its VC holds the run for good, and this version does not resolve that case.
 
 Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling. Labels run with a flagged neighbor left out count it as safe in the same way, and the relabel of Epoch phases replaces them when the neighbor's words of that epoch differ. When a trigger moves the winning part on while the losing part runs a stepping epoch, the losing epoch can become the winning one instead. The far neighbor then starts it and sends words of the losing router's active epoch, and the losing router relabels when they differ from the safe neighbor it ran with (see Epoch phases).
 
@@ -605,7 +606,7 @@ Two rumur models are run by ``make model``, outside CI. Each run must finish wit
 ===========================  =========================================================================  ========  ======
 model                        size and scope                                                              states    result
 ===========================  =========================================================================  ========  ======
-``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        64,318    no error
+``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        64,700    no error
                              two parts 8 or 9 epochs apart joined by one link, or a fault and
                              the link back up at a router seven ahead whose drain is held
 ``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   no error
@@ -615,7 +616,7 @@ The message model checks that labels declared stable equal the PN fixpoint of th
 
 The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out. Heads carry the sender's route epoch, and the lookahead words that routes are made from are not modeled.
 
-The seven-ahead run starts with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it. The model has no head routes, so the old-epoch head queued behind a head for the z+ port is modeled as a drain held until the z+ link of (0,1,1) has fallen and the port is in use again. The port is in use once a word arrives that shows stable labels of the route epoch or a newer one, or in draining once the kept word of the target shows a count of at least the diameter minus one. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. The run checks the same properties as the join runs, with the bound of 200 cycles.
+The seven-ahead run starts with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it. The model has no head routes, so the old-epoch head queued behind a head for the z+ port is modeled as a drain held until the z+ link of (0,1,1) has fallen and the port is in use again. The port is in use once a word arrives that shows stable labels of the route epoch or a newer one, once the last stable word on the port is of the route epoch or a newer one (which stands for its refresh), or in draining once the kept word of the target shows a count of at least the diameter minus one. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. The run checks the same properties as the join runs, with the bound of 200 cycles. The last join run is the first one, with the z = 0 layer 8 epochs after the rest, and the drain of (0,0,0) held in the same way until its seam port is in use. The seam trigger puts the winning epoch exactly eight after the losing target there, so the losing router must step before it can drain.
 
 The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 

@@ -99,6 +99,7 @@ var
   hold_port: Port;
   hold_fallen: boolean;                           -- the held port's link has fallen
   hold_used: boolean;                             -- the held port is in use
+  hold_word: Epoch;                               -- last stable word on the held port, else undefined
 
 -- MESH
 function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
@@ -473,6 +474,7 @@ begin
   undefine router[n].behind_word[p];
   if holds(n) & p = hold_port then
     hold_used := false;
+    undefine hold_word;
     if !alive[n][p] then hold_fallen := true; endif;
   endif;
   if !alive[n][p] then
@@ -503,9 +505,11 @@ begin
   if !router[n].link_up[p] then return; endif;   -- link controller drops it
 
   -- a stable word of the route epoch or a newer one puts the port in use
-  if holds(n) & p = hold_port & w.count = DIAMETER &
-     (w.epoch = route_epoch(n) | newer(w.epoch, route_epoch(n))) then
-    hold_used := true;
+  if holds(n) & p = hold_port then
+    if w.count = DIAMETER then hold_word := w.epoch; else undefine hold_word; endif;
+    if w.count = DIAMETER & (w.epoch = route_epoch(n) | newer(w.epoch, route_epoch(n))) then
+      hold_used := true;
+    endif;
   endif;
 
   if w.behind then router[n].behind_word[p] := w.epoch; else undefine router[n].behind_word[p]; endif;
@@ -601,15 +605,18 @@ begin
   endif;
 end;
 
--- a far word is started once it is newer than active, and in idle it starts a step
+-- a far word is started once it is newer than active, and in idle it starts a step. Outside
+-- idle a far word eight after the target starts target + 1 unless the target is seven ahead.
 procedure look_far(n: Node);
 var
   best: Epoch;
   found: boolean;
   any_far: boolean;
+  any_eight: boolean;
 begin
   found := false;
   any_far := false;
+  any_eight := false;
   for p: Port do
     if !isundefined(router[n].far[p]) then
       if newer(router[n].far[p], router[n].epoch) & newer(router[n].far[p], router[n].active) then
@@ -620,6 +627,7 @@ begin
         undefine router[n].far[p];
       elsif is_far(n, router[n].far[p]) then
         any_far := true;
+        any_eight := any_eight | distance(router[n].far[p], router[n].epoch) = HALF;
       else
         undefine router[n].far[p];
       endif;
@@ -629,6 +637,8 @@ begin
     start_epoch(n, best);
   elsif any_far & router[n].phase = Idle then
     start_epoch(n, (router[n].active + 1) % EPOCHS);
+  elsif any_eight & router[n].phase != Idle & distance(router[n].epoch, router[n].active) < HALF - 1 then
+    start_epoch(n, (router[n].epoch + 1) % EPOCHS);
   endif;
 end;
 
@@ -767,9 +777,13 @@ begin
        forall p: Port do !router[n].link_up[p] | left_out(n, p) endforall then
       round_check(n);
     endif;
-    -- in draining a kept word of the target with the diameter minus one puts the port in use
+    -- in draining a kept word of the target with the diameter minus one puts the port in use,
+    -- and so does the refresh of a stable word that is now of the route epoch or newer
     if holds(n) & router[n].phase = Drain & !isundefined(router[n].kept_new[hold_port].count) then
       if router[n].kept_new[hold_port].count + 1 >= DIAMETER then hold_used := true; endif;
+    endif;
+    if holds(n) & !isundefined(hold_word) then
+      if hold_word = route_epoch(n) | newer(hold_word, route_epoch(n)) then hold_used := true; endif;
     endif;
     if router[n].phase = Drain & router[n].old_heads > 0 then
       router[n].old_heads := router[n].old_heads - 1;
@@ -778,6 +792,7 @@ begin
       if holds(n) then
         undefine hold_node;
         undefine hold_port;
+        undefine hold_word;
         hold_fallen := false;
         hold_used := false;
       endif;
@@ -941,7 +956,8 @@ endruleset;
 -- Mode 6 starts (0,1,1) labeling 7 epochs ahead of its active one while the rest runs
 -- the epoch before, with its drain held until its z+ port has fallen and is in use again.
 -- The fault and the link back up are the two events, on that port.
-procedure start_run(pattern: 0..1; mode: 0..6);
+-- Mode 7 is mode 1 with the drain of (0,0,0) held until its seam port is in use.
+procedure start_run(pattern: 0..1; mode: 0..7);
 var
   fix: LabelMap;
   r: Node;
@@ -959,6 +975,7 @@ begin
   if ahead_run then moves_left := 0; else moves_left := MOVES; endif;
   undefine hold_node;
   undefine hold_port;
+  undefine hold_word;
   hold_fallen := false;
   hold_used := false;
   log_count := 0;
@@ -973,7 +990,7 @@ begin
   for n: Node do
     router[n].epoch := START_EPOCH;
     switch mode
-      case 1: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
+      case 1, 7: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 2, 5: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 3: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
@@ -1017,9 +1034,14 @@ begin
     router[node_at(0, 0, 1)].new_heads := 1;
     router[node_at(0, 1, 1)].new_heads := 1;
   endif;
+  if mode = 7 then
+    hold_node := node_at(0, 0, 0);
+    hold_port := 4;
+    hold_fallen := true;
+  endif;
 end;
 
-ruleset pattern: 0..1; mode: 0..6 do
+ruleset pattern: 0..1; mode: 0..7 do
 startstate
 begin
   start_run(pattern, mode);
