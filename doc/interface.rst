@@ -357,7 +357,7 @@ The ld bits (ld+ and ld-) of the last plane's two subnetworks have one more term
 
 In idle a router advertises its active epoch, its active labels and masks, the diameter as its stability count and its ``settled`` count, with ``behind`` clear. Outside idle it advertises the target epoch, its shadow labels and masks, its stability count and a ``settled`` count of zero, and it sets ``behind`` while the last word received on one of its live ports is far (see Joining parts). The word is built as follows:
 
-- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it.
+- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it, or it is left out of the rounds as flagged (see Joining parts), when it counts as unsafe in every subnetwork.
 - ``alive`` bit ``n`` is set when the link is up, ``OVERRIDE`` does not name the neighbor and the neighbor does not advertise removal in that epoch.
 - The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
@@ -430,10 +430,10 @@ draining      route = target                    new labels are stable and new ro
 - A local trigger is a change of ``link_up_i`` on any network port, a write that changes the fault map override, and a change of the node-removal command, set or cleared. In idle it starts epoch ``active + 1``. In labeling or draining it starts ``target + 1``. The controller sees a ``link_up_i`` change one cycle after the pin and an ``OVERRIDE`` change in the cycle the new value reaches it.
 - A neighbor word whose epoch is newer than both ``target`` and ``active`` starts that epoch. A word eight or more epochs after ``active`` is never started, and the router handles it as in Joining parts. When the words of several ports are newer in one cycle, the newest epoch is started. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
 - A local trigger while ``target`` is seven epochs ahead of ``active`` starts nothing. It is held until the router runs ``target``, and the router then starts ``target + 1`` in the next cycle. An epoch number is therefore labeled at most once at each router, and the serial comparison always holds between ``active`` and ``target``. The held change still reaches the labels of ``target``, because they follow the link state and ``OVERRIDE`` in every cycle, and neighbors that have already run ``target`` relabel by the next rule. A change of the removal command reaches ``target + 1`` only.
-- An idle router starts ``active + 1`` when a neighbor word of the active epoch differs from the kept word the epoch was run with, in its labels, its removal flag or the last plane's hd bits of ``usable``. A port without a kept word counts as safe, not removed and with both hd bits set. The start is offered like a newer neighbor epoch. It repairs labels run with a port left out of the rounds (a far or flagged neighbor, see Joining parts) and labels that a held trigger changed after the run. When no port was left out and no trigger was held, the only such difference is a neighbor's hd bits masked at a link fall, and that neighbor starts the same epoch for its own trigger.
+- An idle router starts ``active + 1`` when a neighbor word of the active epoch differs from the kept word the epoch was run with, in its labels, its removal flag or the last plane's hd bits of ``usable``. A port without a kept word counts as safe, not removed and with both hd bits set. The start is offered like a newer neighbor epoch. It repairs labels run with a far port left out of the rounds (see Joining parts), labels run with a neighbor whose own labels of that epoch changed once a flagged router caught up, and labels that a held trigger changed after the run. Without these, the only such difference is a neighbor's hd bits masked at a link fall, and that neighbor starts the same epoch for its own trigger.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
-- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining. A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
+- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining, unless a port is left out as flagged or has been since the last round ended (see Joining parts). A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
 - In draining the router runs the target epoch in the cycle after no input VC holds an old-epoch head (below). Running means the active labels take the shadow labels, the target bank of kept words becomes the active bank, ``active`` takes ``target`` and the phase returns to idle. An epoch-change record is pushed and the ``EPOCH`` interrupt status bit is set in the same cycle.
 
 Joining parts
@@ -448,15 +448,20 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - Outside idle a port whose last word is far is left out of the rounds and of the lowest neighbor count. The neighbor counts as safe, as any neighbor with no kept word of the target epoch, and the router labels and runs its target epoch with the rest of its part. A router whose every live neighbor is far ends a round every cycle.
 - After that run the far epoch is at most eight epochs after ``active``. At eight it is still far and the router steps once more, and otherwise it is newer and the router starts it. A router of the losing part therefore runs at most two epochs of its own before it starts the winning one.
 - Outside idle a router sets ``behind`` in its words while the last word received on one of its live ports is far.
-- Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as safe while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
+- Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as unsafe in every subnetwork while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
+- A router does not enter draining while a port is left out as flagged, nor before a round has ended with every such port counted again. Its count can reach the diameter meanwhile, so its words show stable labels.
 
-The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch or newer (see Sideband). The neighbor leaves the flagged router out of its rounds and reaches stable labels, the port comes into use, and the router drains, runs its target and then starts the far epoch or steps toward it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on. A far epoch exactly eight after ``target`` is not newer than the route epoch in draining, which is why such a word starts ``target + 1``. A router whose target is already seven ahead cannot step. When its far neighbor's epoch lies eight after that target, a head that waits for the port ahead of an old-epoch head in its VC holds the run for good, and this version does not resolve that case.
+The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch or newer (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again, drains and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
 
-Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling. Labels run with a flagged neighbor left out count it as safe in the same way, and the relabel of Epoch phases replaces them when the neighbor's words of that epoch differ. When a trigger moves the winning part on while the losing part runs a stepping epoch, the losing epoch can become the winning one instead. The far neighbor then starts it and sends words of the losing router's active epoch, and the losing router relabels when they differ from the safe neighbor it ran with (see Epoch phases).
+The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words, so no new wait arises. The neighbor does not drain while it leaves the flagged router out, so its route epoch stays its active one, which is not newer than the flagged router's target. The heads it sends there therefore never carry an epoch newer than that target, and the flagged router drains or re-routes those that carry an older one. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
 
-Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning epoch is newer than its own route epoch, and the heads it sends then carry an epoch older than the winning router's ``target``, so they are drained and re-routed there. A head that crosses the seam therefore never carries an epoch newer than the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart. A port that was in use before its neighbor fell behind stays in use, and a router that drains or runs an epoch with that neighbor left out has no kept word of that epoch from it. It routes into the neighbor from the neighbor's older lookahead word, so those heads carry an epoch newer than the word their route was made from until the neighbor catches up.
+A far epoch exactly eight after ``target`` is not newer than the route epoch in draining, which is why such a word starts ``target + 1``. A router whose target is already seven ahead cannot step. When its far neighbor's epoch lies eight after that target, a head that waits for the port ahead of an old-epoch head in its VC holds the run for good, and every neighbor that leaves the router out stays in labeling. This version does not resolve that case.
 
-The join order is total but not transitive. Three or more parts that meet in a cycle within one join each see the next part as far and the one before as flagged, so every seam router leaves both seam neighbors out. Each part runs its own epoch and then starts the next part's, and the parts can chase each other around the cycle without end. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known livelock.
+Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling. Until then a packet can be routed into a dead end next to the far neighbor and sunk with a routing-failure record. When a trigger moves the winning part on while the losing part runs a stepping epoch, the losing epoch can become the winning one instead. The far neighbor then starts it and sends words of the losing router's active epoch, and the losing router relabels when they differ from the safe neighbor it ran with (see Epoch phases).
+
+Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning epoch is newer than its own route epoch, and the heads it sends then carry an epoch older than the winning router's ``target``, so they are drained and re-routed there. A head that crosses the seam therefore never carries an epoch newer than the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
+
+The join order is total but not transitive. Three or more parts that meet in a cycle within one join each see the next part as far and the one before as flagged. Every seam router then leaves both seam neighbors out but does not drain while the flagged one is left out, so the routers of the cycle can wait on each other for good. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known hang.
 
 Heads and epochs
 ----------------
@@ -606,7 +611,7 @@ Two rumur models are run by ``make model``, outside CI. Each run must finish wit
 ===========================  =========================================================================  ========  ======
 model                        size and scope                                                              states    result
 ===========================  =========================================================================  ========  ======
-``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        64,700    no error
+``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        69,612    no error
                              two parts 8 or 9 epochs apart joined by one link, or a fault and
                              the link back up at a router seven ahead whose drain is held
 ``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   no error
@@ -616,7 +621,7 @@ The message model checks that labels declared stable equal the PN fixpoint of th
 
 The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out. Heads carry the sender's route epoch, and the lookahead words that routes are made from are not modeled.
 
-The seven-ahead run starts with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it. The model has no head routes, so the old-epoch head queued behind a head for the z+ port is modeled as a drain held until the z+ link of (0,1,1) has fallen and the port is in use again. The port is in use once a word arrives that shows stable labels of the route epoch or a newer one, once the last stable word on the port is of the route epoch or a newer one (which stands for its refresh), or in draining once the kept word of the target shows a count of at least the diameter minus one. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. The run checks the same properties as the join runs, with the bound of 200 cycles. The last join run is the first one, with the z = 0 layer 8 epochs after the rest, and the drain of (0,0,0) held in the same way until its seam port is in use. The seam trigger puts the winning epoch exactly eight after the losing target there, so the losing router must step before it can drain.
+The seven-ahead runs start with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it, or the epoch five after it. The model has no head routes, so the old-epoch head queued behind a head for the z+ port is modeled as a drain held until the z+ link of (0,1,1) has fallen and the port is in use again. The port is in use once a word arrives that shows stable labels of the route epoch or a newer one, once the last stable word on the port is of the route epoch or a newer one (which stands for its refresh), or in draining once the kept word of the target shows a count of at least the diameter minus one. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. These runs check the same properties as the join runs, with the bound of 200 cycles. The last join run is the first one, with the z = 0 layer 8 epochs after the rest, and the drain of (0,0,0) held in the same way until its seam port is in use. The seam trigger puts the winning epoch exactly eight after the losing target there, so the losing router must step before it can drain. The held case that this version does not resolve (Joining parts) is left out of the runs: with the rest at the epoch six after the target of (0,1,1), the fault and the link back up take its z+ neighbor to eight after that target, and (0,1,1) drains for good. The model carries no head routes and no lookahead words, so it does not check the epoch that heads carry across a flagged port, and in these runs the labels are compared with the fixpoint only once every router has settled.
 
 The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 

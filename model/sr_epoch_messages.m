@@ -221,12 +221,21 @@ begin
   if relaxed() then return SETTLE_JOIN; else return SETTLE; endif;
 end;
 
--- a far port, and a port whose last word is flagged and beaten by the target, are
--- left out of the rounds
+-- a port whose last word is flagged and beaten by the target
+function behind_out(n: Node; p: Port): boolean;
+begin
+  return !isundefined(router[n].behind_word[p]) & beats(router[n].epoch, router[n].behind_word[p]);
+end;
+
+-- far and flagged ports are left out of the rounds
 function left_out(n: Node; p: Port): boolean;
 begin
-  return !isundefined(router[n].far[p]) |
-         (!isundefined(router[n].behind_word[p]) & beats(router[n].epoch, router[n].behind_word[p]));
+  return !isundefined(router[n].far[p]) | behind_out(n, p);
+end;
+
+function any_behind_out(n: Node): boolean;
+begin
+  return exists p: Port do router[n].link_up[p] & behind_out(n, p) endexists;
 end;
 
 function holds(n: Node): boolean;
@@ -328,7 +337,7 @@ begin
       elsif !router[n].link_up[p] | router[n].neighbor_removed[p] then
         bad[p] := true;
       elsif isundefined(router[n].kept_new[p].count) then
-        bad[p] := false;
+        bad[p] := behind_out(n, p);         -- a flagged neighbor left out counts as unsafe
       else
         bad[p] := router[n].kept_new[p].unsafe[s];
       endif;
@@ -411,7 +420,8 @@ begin
     mark_pending(n);
   endif;
 
-  if router[n].count = DIAMETER & router[n].phase = Labeling then
+  -- no draining while a flagged neighbor is left out
+  if router[n].count = DIAMETER & router[n].phase = Labeling & !any_behind_out(n) then
     check_declaration(n);
     router[n].phase := Drain;
     router[n].parked := false;        -- re-routed with the new labels, tagged new
@@ -493,6 +503,22 @@ begin
   round_check(n);
 end;
 
+-- a neighbor flagged or no longer flagged changes the labels, and a flagged one stops the drain
+procedure flagged_change(n: Node);
+var labels: Labels;
+begin
+  if router[n].phase = Idle then return; endif;
+  labels := own_labels(n);
+  if labels != router[n].shadow then
+    router[n].shadow := labels;
+    router[n].count := 0;
+    for q: Port do router[n].fresh[q] := false; endfor;
+    mark_pending(n);
+    router[n].phase := Labeling;
+  endif;
+  if router[n].phase = Drain & any_behind_out(n) then router[n].phase := Labeling; endif;
+end;
+
 procedure receive(n: Node; p: Port);
 var
   w: Word;
@@ -522,6 +548,7 @@ begin
     start_epoch(n, w.epoch);
   endif;
   if w.epoch != router[n].epoch then
+    flagged_change(n);
     round_check(n);                  -- older word, sender catches up or is left out
     return;
   endif;
@@ -801,7 +828,7 @@ begin
   endfor;
   if quiet < settle_bound() then
     quiet := quiet + 1;
-    if relaxed() & quiet = settle_bound() then check_joined(); endif;
+    if relaxed() & quiet = settle_bound() & events_left = 0 then check_joined(); endif;
   endif;
 
   for n: Node do
@@ -957,13 +984,14 @@ endruleset;
 -- the epoch before, with its drain held until its z+ port has fallen and is in use again.
 -- The fault and the link back up are the two events, on that port.
 -- Mode 7 is mode 1 with the drain of (0,0,0) held until its seam port is in use.
-procedure start_run(pattern: 0..1; mode: 0..7);
+-- Mode 8 is mode 6 with the rest running the epoch five after the target of (0,1,1).
+procedure start_run(pattern: 0..1; mode: 0..8);
 var
   fix: LabelMap;
   r: Node;
 begin
-  join := mode != 0 & mode != 6;
-  ahead_run := mode = 6;
+  join := mode >= 1 & mode <= 5 | mode = 7;
+  ahead_run := mode = 6 | mode = 8;
   join_fault := mode = 5;
   latency_pattern := pattern;
   undefine wire;
@@ -995,6 +1023,7 @@ begin
       case 3: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 6: router[n].epoch := (START_EPOCH + 6) % EPOCHS;
+      case 8: router[n].epoch := (START_EPOCH + 12) % EPOCHS;
     endswitch;
     router[n].active := router[n].epoch;
     undefine router[n].far;
@@ -1026,6 +1055,7 @@ begin
     -- the six epochs before were drained here and run by the rest, and the seventh starts
     r := node_at(0, 1, 1);
     router[r].active := START_EPOCH;
+    router[r].epoch := (START_EPOCH + 6) % EPOCHS;
     start_epoch(r, (START_EPOCH + 7) % EPOCHS);
     hold_node := r;
     hold_port := 4;
@@ -1041,7 +1071,7 @@ begin
   endif;
 end;
 
-ruleset pattern: 0..1; mode: 0..7 do
+ruleset pattern: 0..1; mode: 0..8 do
 startstate
 begin
   start_run(pattern, mode);
@@ -1056,7 +1086,7 @@ invariant "no old-epoch head after the epoch ran"
 
 invariant "epochs stay comparable"
   forall a: Node do forall b: Node do
-    (join | distance(router[a].epoch, router[b].epoch) != HALF) &
+    (relaxed() | distance(router[a].epoch, router[b].epoch) != HALF) &
     not_newer(router[a].active, router[a].epoch)
   endforall endforall;
 

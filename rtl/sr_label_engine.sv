@@ -175,6 +175,8 @@ module sr_label_engine
   // controller compares the epoch with its own state again before it starts one.
   logic [NumNetPorts-1:0] rx_newer;
   logic [NumNetPorts-1:0] rx_far;  // beats target but lies eight or more after active
+  logic [NumNetPorts-1:0] rx_behind;  // flagged word that the target beats
+  logic [NumNetPorts-1:0] rx_eight;  // far word eight after target, target + 1 can be started
   logic [NumNetPorts-1:0][EpochWidth:0] newer_key;  // valid bit over the distance from active
   logic [EpochWidth:0] newer_max;
   logic newer_any;
@@ -187,18 +189,33 @@ module sr_label_engine
   logic [NumNetPorts-1:0] active_differs;  // in idle, against the word the epoch ran with
 
   // Candidates lie within seven epochs after active, so the newest has the largest distance.
-  // A far word or a relabel in idle offers active + 1, and loses to any newer word.
+  // A far word or a relabel in idle offers active + 1, and loses to any newer word. Outside
+  // idle a far word eight after target offers target + 1, because it can never be a lookahead
+  // word under the route epoch of target, and a head waiting for that port would hold the run.
+  sr_epoch_t target_ahead;  // target minus active
+  logic      step_room;  // target + 1 is still within seven of active
+
+  assign target_ahead = epoch_i.target - epoch_i.active;
+  assign step_room = target_ahead != sr_epoch_t'(7);
+
   always_comb begin
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
       sr_epoch_t ahead;
+      sr_epoch_t past_target;
       ahead = rx_word_q[n].epoch - epoch_i.active;
+      past_target = rx_word_q[n].epoch - epoch_i.target;
       rx_newer[n] = known_q[n] &&
           (!epoch_valid || alone_q || (epoch_newer(rx_word_q[n].epoch, epoch_i.target) &&
                                        epoch_newer(rx_word_q[n].epoch, epoch_i.active)));
       rx_far[n] = known_q[n] && epoch_valid && !alone_q && ahead[EpochWidth-1] &&
           epoch_beats(rx_word_q[n].epoch, epoch_i.target);
+      rx_behind[n] = known_q[n] && labeling && !alone_q && rx_word_q[n].behind &&
+          epoch_beats(epoch_i.target, rx_word_q[n].epoch);
+      rx_eight[n] = rx_far[n] && labeling && step_room &&
+          (past_target == sr_epoch_t'(1 << (EpochWidth - 1)));
       if (rx_newer[n]) newer_key[n] = {1'b1, ahead};
       else if ((rx_far[n] || relabel_q) && !labeling) newer_key[n] = {1'b1, sr_epoch_t'(1)};
+      else if (rx_eight[n]) newer_key[n] = {1'b1, target_ahead + 1'b1};
       else newer_key[n] = '0;
     end
   end
@@ -377,9 +394,12 @@ module sr_label_engine
     assign faulty[n] = exists_q[n] &&
         (!link_up_q[n] || override_i[n] || (target_valid[n] && target_word[n].removal));
 
+    // A flagged neighbor left out of the rounds counts as unsafe until its word of the target
+    // is kept, so the labels shown meanwhile only lose hops once it catches up
     for (genvar s = 0; s < MaxSubnets; s++) begin : g_subnet
       assign bad[n][s] = faulty[n] ||
-          (exists_q[n] && target_valid[n] && (target_word[n].label[s] != LabelSafe));
+          (exists_q[n] && target_valid[n] && (target_word[n].label[s] != LabelSafe)) ||
+          (exists_q[n] && !target_valid[n] && rx_behind[n]);
     end
   end
 
@@ -424,12 +444,12 @@ module sr_label_engine
   end
 
   // Lowest stability count among live neighbors, all ones when none is live
-  count_t peer_min_d;
+  count_t [NumNetPorts-1:0] peer_count;
+  count_t                   peer_min_d;
 
   always_comb begin
-    count_t [NumNetPorts-1:0] peer_count;
     for (int unsigned n = 0; n < NumNetPorts; n++) begin
-      if (!link_up_q[n] || rx_far[n]) peer_count[n] = '1;
+      if (!link_up_q[n] || rx_far[n] || rx_behind[n]) peer_count[n] = '1;
       else if (target_valid[n]) peer_count[n] = target_word[n].stability;
       else peer_count[n] = '0;
     end
@@ -476,8 +496,9 @@ module sr_label_engine
   logic    [ NumNetPorts-1:0] shadow_alive_q;
 
   assign fresh_all  = fresh_q | arrive_next_q;
-  // A port whose neighbor runs a far epoch waits outside the rounds until this router catches up
-  assign round_done = &(fresh_all | ~link_up_q | rx_far);
+  // A far neighbor waits outside the rounds until this router catches up, and a flagged one
+  // until it can follow
+  assign round_done = &(fresh_all | ~link_up_q | rx_far | rx_behind);
   assign count_step = (count_q < diameter_q) ? {1'b0, count_q} + 1'b1 : {1'b0, diameter_q};
   assign count_cap  = {1'b0, peer_min_q} + 1'b1;
   assign count_next = (count_cap < count_step) ? count_t'(count_cap) : count_t'(count_step);
@@ -505,7 +526,17 @@ module sr_label_engine
     end
   end
 
-  assign stable_o = labeling && !start_i && (count_q == diameter_q);
+  // No draining while a flagged neighbor is left out, or before a round has counted it again.
+  // The route epoch then stays at active, so no lookahead word toward it is older.
+  logic behind_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) behind_seen_q <= 1'b0;
+    else behind_seen_q <= (|rx_behind) || (behind_seen_q && !round_done && labeling);
+  end
+
+  assign stable_o = labeling && !start_i && (count_q == diameter_q) && !behind_seen_q &&
+      !(|rx_behind);
 
   // ACTIVE LABELS
 
@@ -596,6 +627,7 @@ module sr_label_engine
     shadow_word.alive[NumNetPorts-1:0] = shadow_alive_q & link_up_i;
     shadow_word.stability = count_q;
     shadow_word.removal = removal_target_q;
+    shadow_word.behind = labeling && (|rx_far);
 
     active_word = '0;
     active_word.epoch = epoch_i.active;
@@ -774,6 +806,13 @@ module sr_label_engine
     ReservedZero :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sideband_o[n].word.reserved == '0);
 
+    // The flag goes out only from outside idle and with a far word on a live port
+    BehindFromFar :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sideband_o[n].valid && sideband_o[n].word.behind |-> $past(
+        labeling && (|rx_far)
+    ));
+
     TowardOfBuildCycle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         sideband_o[n].valid |-> sideband_o[n].word.toward == $past(
@@ -869,6 +908,26 @@ module sr_label_engine
     FarSteps :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rx_far[n] && !labeling |-> newer_any);
 
+    // A far word eight after target offers a step while target can still move
+    FarEightSteps :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rx_eight[n] |-> newer_any && epoch_newer(
+        newer_pick, epoch_i.target
+    ));
+
+    // Exactly one of two epochs beats the other, so a port is never both far and flagged behind
+    BehindNotFar :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_behind[n] && (rx_far[n] || rx_newer[n])));
+
+    // A flagged neighbor counts as unsafe everywhere until its word of the target is kept
+    BehindUnsafe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rx_behind[n] && exists_q[n] && !target_valid[n] |-> &bad[n][NumSubnets-1:0]);
+
+    // A flagged port neither lowers the count nor holds a round back
+    BehindLeftOut :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rx_behind[n] |-> peer_count[n] == '1 && round_done == &(fresh_all | ~link_up_q | rx_far | rx_behind));
+
     // A word from the link becomes a lookahead word only when it is not older than the route epoch
     LookaheadNotOlder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -897,6 +956,15 @@ module sr_label_engine
   WordChangeClearsCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (|word_differs) && !start_i ##1 !start_i |=> ##1 count_q == '0);
+
+  // A router never drains with a flagged neighbor left out, so from the cycle after it routes
+  // with active and the lookahead words toward that neighbor age no further
+  BehindHoldsDrain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|rx_behind) |-> !stable_o);
+
+  BehindRoutesActive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|rx_behind) && behind_seen_q |-> epoch_i.route == epoch_i.active);
 
   RouteWordEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_word_o.epoch == epoch_i.route);

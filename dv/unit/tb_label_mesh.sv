@@ -233,6 +233,8 @@ module tb_label_mesh
     bit              records_quiet[NumNodes];   // bench pops this router's records
     int unsigned     drain_hold[NumNodes];     // cycles to hold a drain bit once the router leaves idle
     longint          drain_until[NumNodes];
+    int unsigned     port_hold[NumNodes];      // drain bit held outside idle until this port falls and is in use again
+    bit              port_hold_fell[NumNodes];
     longint          drain_set_at[NumNodes];
     longint          empty_until[NumNodes];
     longint          toward_until[NumNodes][NumNetPorts];
@@ -607,6 +609,16 @@ module tb_label_mesh
         end
         if (drain_until[n] >= cycle) drain[n][1 + (n % NumNetPorts)][n % NumVcs] = 1'b1;
 
+        // An old head queued behind a head whose only candidate is the held port
+        if (port_hold[n] > 0) begin
+          if (!end_up[n][port_hold[n]-1]) port_hold_fell[n] = 1;
+          if (port_hold_fell[n] && end_up[n][port_hold[n]-1] && port_up[n][port_hold[n]]) begin
+            $display("%s: %s port %0d in use again at cycle %0d, drain bit released", test_name, node_text(n), port_hold[n], cycle);
+            port_hold[n] = 0;
+          end
+        end
+        if (port_hold[n] > 0 && epoch_state[n].phase != EpochIdle) drain[n][2][0] = 1'b1;
+
         empty[n] = '1;
         if (empty_until[n] >= cycle) empty[n][n % NumPorts] = 1'b0;
 
@@ -896,6 +908,8 @@ module tb_label_mesh
         adv_word[n] = w;
         adv_at[n] = cycle;
         check_soft(w.reserved == '0, "reserved bits", $sformatf("%s: reserved word bits %b", node_text(n), w.reserved));
+        check_soft(!w.behind || was.phase != EpochIdle, "behind in idle",
+                   $sformatf("%s: word with behind set built in idle", node_text(n)));
         if (!ran[n]) continue;
         if (now.phase != EpochIdle && was.phase != EpochIdle) begin
           check_soft(w.settled == '0, "settled outside idle", $sformatf("%s: word with settled %0d while phase %0d", node_text(n),
@@ -1651,6 +1665,97 @@ module tb_label_mesh
       settle("trigger held while the target was seven ahead", RunBound + 2500);
     endtask
 
+    // An interior router drains six epochs without running any while the rest of the mesh runs
+    // them, then starts a seventh. Its z+ link falls and rises, so its neighbors label epochs
+    // eight and nine past its active one, and its drain bit stays set until the z+ port is in
+    // use again, as for an old head queued behind a head for that port. The router must run
+    // its target, then its neighbors' epoch, and every router the newest epoch in the bound.
+    task run_far_neighbor_drain();
+      int unsigned guard;
+      int unsigned r;
+      int unsigned z_plus;
+      int unsigned value;
+      sr_epoch_t   base;
+      sr_epoch_t   held;
+      sr_epoch_t   far_epoch;
+      sr_epoch_state_t seven_ahead;
+      longint      rise_at;
+      r = interior_node();
+      z_plus = 5;
+      base = epoch_state[r].active;
+      port_hold[r] = z_plus;
+      port_hold_fell[r] = 0;
+
+      // Six epochs drained here and run everywhere else
+      value = 0;
+      for (int unsigned i = 1; i <= 6; i++) begin
+        value ^= 1 << 3;
+        schedule(cycle + 3, EventOverride, r, 0, value);
+        guard = 0;
+        forever begin
+          bit others_ran;
+          step();
+          guard++;
+          others_ran = pending.size() == 0 && epoch_state[r].target == sr_epoch_t'(base + i);
+          for (int unsigned n = 0; n < NumNodes; n++)
+            if (n != r && !(epoch_state[n].phase == EpochIdle && epoch_state[n].active == sr_epoch_t'(base + i))) others_ran = 0;
+          if (others_ran) break;
+          if (guard > RunBound) fail($sformatf("the rest of the mesh never ran epoch %0d", sr_epoch_t'(base + i)));
+        end
+        check(epoch_state[r].active == base && epoch_state[r].phase == EpochDraining,
+              $sformatf("%s phase %0d active %0d after epoch %0d ran elsewhere, expected draining with active %0d", node_text(r),
+                        epoch_state[r].phase, epoch_state[r].active, sr_epoch_t'(base + i), base));
+      end
+
+      // The seventh start, then the z+ link falls and rises at both ends
+      merging = 1;
+      value ^= 1 << 3;
+      schedule(cycle + 1, EventOverride, r, 0, value);
+      held = sr_epoch_t'(base + 7);
+      guard = 0;
+      while (epoch_state[r].target != held) begin
+        step();
+        guard++;
+        if (guard > 10) fail($sformatf("%s did not start epoch %0d", node_text(r), held));
+      end
+      $display("%s: %s labels epoch %0d over active %0d, z+ link falls at cycle %0d", test_name, node_text(r), held, base,
+               cycle + 20);
+      schedule_link(cycle + 20, r, z_plus, 0, 0);
+      schedule_link(cycle + 50, r, z_plus, 1, 0);
+      rise_at = cycle + 50;
+
+      // Run of the target, which the drain bit holds until the z+ port is in use
+      guard = 0;
+      far_epoch = held;
+      while (!(epoch_state[r].phase == EpochIdle && epoch_state[r].active == held)) begin
+        step();
+        guard++;
+        if (ref_epoch_newer(epoch_state[far_node(r, z_plus)].target, far_epoch)) far_epoch = epoch_state[far_node(r, z_plus)].target;
+        check_soft(epoch_state[r].target == held, "start at seven ahead",
+                   $sformatf("%s: target moved from %0d to %0d before the run", node_text(r), held, epoch_state[r].target));
+        if (cycle > rise_at + RunBound) begin
+          dump_state();
+          fail($sformatf("%s phase %0d active %0d target %0d, z+ port in use %0d, z+ neighbor labels epoch %0d, %0d cycles after the rise",
+                         node_text(r), epoch_state[r].phase, epoch_state[r].active, epoch_state[r].target, port_up[r][z_plus],
+                         epoch_state[far_node(r, z_plus)].target, cycle - rise_at));
+        end
+      end
+      check(port_hold[r] == 0, $sformatf("%s ran epoch %0d with its drain bit held", node_text(r), held));
+      seven_ahead = '0;
+      seven_ahead.phase = EpochDraining;
+      seven_ahead.active = base;
+      seven_ahead.target = held;
+      seven_ahead.route = held;
+      check(far_word(far_epoch, seven_ahead), $sformatf("z+ neighbor labeled epoch %0d, not far from active %0d", far_epoch, base));
+      $display("%s: %s ran epoch %0d at cycle %0d, %0d cycles after the rise, its z+ neighbor labeled far epoch %0d", test_name,
+               node_text(r), held, cycle, cycle - rise_at, far_epoch);
+
+      settle("a router seven ahead with a far neighbor on a held port", RunBound);
+      check(epoch_state[r].active == far_epoch || ref_epoch_newer(epoch_state[r].active, far_epoch),
+            $sformatf("%s runs epoch %0d, older than its neighbors' epoch %0d", node_text(r), epoch_state[r].active, far_epoch));
+      merging = 0;
+    endtask
+
     // Cuts the mesh between x = half - 1 and x = half and runs epochs on the low side until
     // it is the given number of epochs ahead
     int unsigned join_seam[$];  // low routers of the cut links, port x+
@@ -1694,6 +1799,40 @@ module tb_label_mesh
       settle($sformatf("parts joined %0d epochs apart", apart), RunBound);
       merging = 0;
       $display("%s: joined parts run epoch %0d", test_name, epoch_state[0].active);
+    endtask
+
+    // Joins two parts eight epochs apart over one link, with the drain bit of its losing end held
+    // until the link's port is in use, as for an old head queued behind a head for the other part.
+    // The seam triggers put the winning epoch exactly eight after the losing target there. With
+    // one link no other router of the losing part sees the far word and steps past it.
+    task run_join_drain();
+      int unsigned low;
+      int unsigned high;
+      int unsigned r;
+      sr_epoch_t   low_next;
+      sr_epoch_t   high_next;
+      sr_epoch_t   apart;
+      split_apart(8);
+      low = join_seam[0];
+      high = far_node(low, 1);
+      low_next = sr_epoch_t'(epoch_state[low].active + 1'b1);
+      high_next = sr_epoch_t'(epoch_state[high].active + 1'b1);
+      apart = sr_epoch_t'(low_next - high_next);
+      if (apart == sr_epoch_t'(8) && !low_next[3]) begin
+        r = low;
+        port_hold[r] = 1;
+      end else begin
+        r = high;
+        port_hold[r] = 2;
+      end
+      port_hold_fell[r] = 1;
+      $display("%s: parts take epochs %0d and %0d at the seam trigger, %s holds its drain until port %0d is in use", test_name,
+               low_next, high_next, node_text(r), port_hold[r]);
+      merging = 1;
+      schedule_link(cycle + 5, low, 1, 1, 0);
+      settle("parts joined 8 epochs apart over one link with a drain held at its losing end", RunBound);
+      check(port_hold[r] == 0, $sformatf("%s settled with its drain bit still held", node_text(r)));
+      merging = 0;
     endtask
 
     // Fails two links of a losing router while it labels the winning epoch seven ahead of its
@@ -2084,6 +2223,10 @@ module tb_label_mesh
 
         "all_far": run_all_far();
 
+        "far_neighbor_drain": run_far_neighbor_drain();
+
+        "join_8_drain": run_join_drain();
+
         "join_ring": run_join_ring();
 
         default: fail($sformatf("unknown scenario %s", scenario));
@@ -2117,6 +2260,8 @@ module tb_label_mesh
         records_quiet[n] = 1;
         drain_hold[n] = 0;
         drain_until[n] = -1;
+        port_hold[n] = 0;
+        port_hold_fell[n] = 0;
         drain_set_at[n] = -1;
         empty_until[n] = -1;
         for (int unsigned p = 0; p < NumNetPorts; p++) toward_until[n][p] = -1;
