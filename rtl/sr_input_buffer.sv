@@ -328,7 +328,8 @@ module sr_input_buffer
 
   logic unused_own_word;
   assign unused_own_word = ^{own_word_i.label, own_word_i.stability, own_word_i.removal,
-                             own_word_i.reserved, own_word_i.toward, own_word_i.settled,
+                             own_word_i.reserved, own_word_i.behind, own_word_i.toward,
+                             own_word_i.settled,
                              reroute_info_q.src,
                              reroute_info_q.tag, reroute_info_q.age,
                              reroute_info_q.msg_class, reroute_info_q.route.sink,
@@ -402,7 +403,8 @@ module sr_input_buffer
     // The packet arrives at the next router on the candidate's output VC
     assign arrive_vc = vc_of(Cfg.NumDims, rc_input_q.plane, rc_input_q.net, port);
     assign unused_word = ^{
-      word.epoch, word.label, word.stability, word.removal, word.reserved, word.toward, word.settled
+      word.epoch, word.label, word.stability, word.removal, word.reserved, word.behind, word.toward,
+      word.settled
     };
 
     sr_route_compute #(
