@@ -211,6 +211,7 @@ package sr_tb_pkg;
     int          inject_id[MaxNodes*2];
     int unsigned inject_index[MaxNodes*2];
     bit          inject_offered[MaxNodes*2];
+    bit          inject_hold[MaxNodes*2];         // NI offers no further flit
     int unsigned inject_gap_pct;
 
     // NI ejection per node and class
@@ -372,6 +373,7 @@ package sr_tb_pkg;
         inject_id[i] = -1;
         inject_index[i] = 0;
         inject_offered[i] = 0;
+        inject_hold[i] = 0;
         eject_id[i] = -1;
         eject_index[i] = 0;
         eject_last_stall[i] = 0;
@@ -518,6 +520,7 @@ package sr_tb_pkg;
         inject_index[slot] = 0;
         packets[inject_id[slot]].state = PacketInjecting;
       end
+      if (!inject_offered[slot] && inject_hold[slot]) return;
       if (!inject_offered[slot] && inject_gap_pct != 0 && $urandom_range(99) < inject_gap_pct)
         return;
 
@@ -681,6 +684,21 @@ package sr_tb_pkg;
               packets[id].rerouted = 1;
             end
           end
+        if (fault_mode)
+          for (int e = 0; e < 16 && !found; e++) begin
+            int unsigned ports[$];
+            if (!epoch_live(sr_epoch_t'(e))) continue;
+            down_ports(sr_epoch_t'(e), node, ports);
+            for (int unsigned subset = 1; subset + 1 < (1 << ports.size()) && !found; subset++) begin
+              fresh = reroute_from(sr_epoch_t'(e), partly_masked(sr_epoch_t'(e), ports, subset), id, node);
+              if (hop_matches(id, fresh, port, flit, header, next, arrive, expected)) begin
+                found = 1;
+                route = fresh;
+                reroutes_seen++;
+                packets[id].rerouted = 1;
+              end
+            end
+          end
         `SR_CHECK(found,
                   $sformatf("%s packet %0d to %s: carried route %s, link VC %0d, epoch %0d, next route at %s seen %s, expected %s",
                             where_port(node, port), id, node_str(packets[id].dst), route_str(packets[id].route),
@@ -783,7 +801,43 @@ package sr_tb_pkg;
                                       int'(vc)))
           return 1;
       end
+
+      // Links of the next router that fell one after another can leave a
+      // kept word with only some of them cleared
+      begin
+        int unsigned ports[$];
+        down_ports(header.epoch, next, ports);
+        for (int unsigned subset = 1; subset + 1 < (1 << ports.size()); subset++) begin
+          sr_ref_mesh direct;
+          direct = partly_masked(header.epoch, ports, subset);
+          for (int unsigned variant = 0; variant < 3; variant++) begin
+            sr_ref_mesh face;
+            face = (variant == 0) ? epoch_map[header.epoch] : (variant == 1) ? masked(header.epoch) : direct;
+            if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
+                                          route.plane, route.net, packets[id].ordered, route.suspect,
+                                          direct.usable(coords[next], face), direct.alive(coords[next]),
+                                          int'(vc)))
+              return 1;
+          end
+        end
+      end
       return 0;
+    endfunction
+
+    // Link ends of one router that went down since the epoch started
+    function void down_ports(sr_epoch_t epoch, int unsigned node, output int unsigned ports[$]);
+      ports.delete();
+      foreach (down_after[epoch][i])
+        if (down_after[epoch][i] / MaxNetPorts == node && !(down_after[epoch][i] inside {ports}))
+          ports.push_back(down_after[epoch][i]);
+    endfunction
+
+    // The labels of an epoch with the chosen ones of those link ends cleared
+    function sr_ref_mesh partly_masked(sr_epoch_t epoch, int unsigned ports[$], int unsigned subset);
+      sr_ref_mesh map;
+      map = copy_map(epoch_map[epoch]);
+      foreach (ports[i]) if (subset[i]) map.link_is_down[ports[i]] = 1;
+      return map;
     endfunction
 
     // The labels of an epoch with every link that went down since it started
@@ -819,6 +873,16 @@ package sr_tb_pkg;
                        coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
                        suspect, direct.usable(coords[node], face), direct.alive(coords[node]),
                        int'(packets[id].arrive_vc));
+    endfunction
+
+    // A re-route from the router's own word with some of its links cleared
+    function sr_route_t reroute_from(sr_epoch_t epoch, sr_ref_mesh own, int unsigned id, int unsigned node);
+      sr_route_t carried;
+      carried = packets[id].route;
+      return ref_route(num_dims, coords[node], extent, packets[id].arrive, packets[id].arrive == PortLocal,
+                       coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
+                       carried.suspect && !epoch_newer(epoch, packets[id].epoch), own.usable(coords[node], own),
+                       own.alive(coords[node]), int'(packets[id].arrive_vc));
     endfunction
 
     // Epochs whose routes can still be in the mesh
@@ -1582,6 +1646,13 @@ package sr_tb_pkg;
       for (int e = 0; e < 64; e++)
         if (epoch_live(sr_epoch_t'(e % 16)) && reroute(sr_epoch_t'(e % 16), e / 16, id, node).sink)
           return 1;
+      for (int e = 0; e < 16; e++) begin
+        int unsigned ports[$];
+        if (!epoch_live(sr_epoch_t'(e))) continue;
+        down_ports(sr_epoch_t'(e), node, ports);
+        for (int unsigned subset = 1; subset + 1 < (1 << ports.size()); subset++)
+          if (reroute_from(sr_epoch_t'(e), partly_masked(sr_epoch_t'(e), ports, subset), id, node).sink) return 1;
+      end
       return 0;
     endfunction
 

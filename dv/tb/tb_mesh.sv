@@ -2575,6 +2575,279 @@ module tb_mesh;
     check_counters_since_reset(nodes);
   endtask
 
+  // LINK FLAP BURSTS AND FAR EPOCHS
+
+  localparam logic [11:0] RegLabel = 12'h014;
+
+  function automatic string epoch_str(logic [31:0] value);
+    string phases[4] = '{"idle", "labeling", "draining", "bad"};
+    return $sformatf("phase %s, active %0d, target %0d, route %0d", phases[value[13:12]], value[3:0], value[7:4],
+                     value[11:8]);
+  endfunction
+
+  // EPOCH of every router read now, and a failure naming the first one
+  // that is not idle on the newest epoch
+  task automatic epoch_hang(string name, longint from);
+    int unsigned all_nodes[$];
+    logic [31:0] values[$];
+    string       first;
+    int unsigned behind;
+    for (int n = 0; n < node_count; n++) all_nodes.push_back(n);
+    read_registers(all_nodes, RegEpoch, values);
+    first = "";
+    behind = 0;
+
+    // Draining routers first, they hold the others back
+    for (int pass = 0; pass < 2; pass++)
+      foreach (values[n])
+        if (!env.node_dead[n] && (values[n][13:12] == 2'd2) == (pass == 0) &&
+            (values[n][13:12] != 2'd0 || values[n][3:0] != env.newest_epoch)) begin
+          if (behind++ < 8)
+            $display("router %s: EPOCH %s, words of epoch %0d", env.node_str(n), epoch_str(values[n]),
+                     env.advertised[n]);
+          if (first == "") first = $sformatf("router %s in %s", env.node_str(n), epoch_str(values[n]));
+        end
+    sr_tb_log::fail($sformatf("%s: %s at cycle %0d, %0d cycles after the last link change, newest epoch %0d, %0d routers behind",
+                              name, first, cycle, cycle - from, env.newest_epoch, behind));
+  endtask
+
+  // Every live router runs the newest epoch within bound cycles of from, and
+  // no newer one starts for 200 cycles
+  task automatic wait_epoch_bound(string name, longint from, longint bound, output longint took);
+    longint since;
+    longint last_run;
+    since = -1;
+    forever begin
+      if (all_running(env.newest_epoch)) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 200) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - from > bound + 400) epoch_hang(name, from);
+      wait_cycles(1);
+    end
+    last_run = 0;
+    for (int n = 0; n < node_count; n++)
+      if (!env.node_dead[n] && run_cycle[n] > last_run) last_run = run_cycle[n];
+    took = last_run - from;
+    $display("%s: every live router runs epoch %0d, %0d cycles after the last link change", name, env.newest_epoch,
+             took);
+    sr_tb_log::measure({name, "_epoch_cycles"}, real'(took), "cycles", $sformatf("%0d", bound));
+    `SR_CHECK(took <= bound, $sformatf("%s: new epoch everywhere %0d cycles after the last link change, target %0d", name,
+                                       took, bound));
+  endtask
+
+  // Every router idle on the newest epoch with the labels of the PN fixpoint
+  // of the fault map
+  task automatic epoch_labels_check(string name);
+    int unsigned all_nodes[$];
+    logic [31:0] epochs[$];
+    logic [31:0] labels[$];
+    sr_ref_mesh  fixpoint;
+    int unsigned wrong;
+    for (int n = 0; n < node_count; n++) all_nodes.push_back(n);
+    read_registers(all_nodes, RegEpoch, epochs);
+    read_registers(all_nodes, RegLabel, labels);
+    fixpoint = env.snapshot();
+    wrong = 0;
+    foreach (epochs[n]) begin
+      logic [31:0] expected;
+      if (env.node_dead[n]) continue;
+      expected = '0;
+      for (int s = 0; s < int'(ref_num_subnets(NumDims)); s++)
+        expected[2*s+:2] = fixpoint.label(env.coords[n], s);
+      if (epochs[n][13:12] != 2'd0 || epochs[n][3:0] != env.newest_epoch || epochs[n][7:4] != env.newest_epoch ||
+          labels[n] != expected) begin
+        if (wrong++ < 8)
+          $display("router %s: EPOCH %s, LABEL %h, expected idle on epoch %0d with LABEL %h", env.node_str(n),
+                   epoch_str(epochs[n]), labels[n], env.newest_epoch, expected);
+      end
+    end
+    `SR_CHECK(wrong == 0, $sformatf("%s: %0d routers not idle on epoch %0d with the labels of the PN fixpoint", name,
+                                    wrong, env.newest_epoch));
+  endtask
+
+  // Three or four links of one interior router fall within a few cycles of
+  // each other and rise 20 to 300 cycles later, four times, under 50 to 100%
+  // offered load. Which end falls and rises first, the skews and the gaps
+  // come from the seed.
+  task automatic test_link_flap_burst(string name);
+    int unsigned router;
+    int unsigned ends[$];
+    longint      start;
+    longint      last_change;
+    longint      took;
+    real         load;
+    router = interior_node();
+    load = real'($urandom_range(100, 50)) / 100.0;
+    fault_start();
+    set_traffic(load, 1, MaxFlits, 20);
+    $display("%s: offered load %0.2f at router %s and around it", name, load, env.node_str(router));
+    wait_cycles(1000);
+
+    start = cycle + 2;
+    last_change = start;
+    for (int burst = 0; burst < 4; burst++) begin
+      int unsigned ports[$];
+      int unsigned count;
+      for (int p = 0; p < int'(NumNetPorts); p++) ports.push_back(p);
+      ports.shuffle();
+      count = $urandom_range(4, 3);
+      for (int i = 0; i < int'(count); i++) begin
+        int unsigned p;
+        int unsigned far;
+        longint      down_at;
+        longint      up_at;
+        p = ports[i];
+        far = neighbor_of(router, p);
+        down_at = start + $urandom_range(4);
+        up_at = down_at + $urandom_range(300, 20);
+        if ($urandom_range(1)) link_down(router, p, down_at, $urandom_range(Cfg.LinkSkew));
+        else link_down(far, p ^ 1, down_at, $urandom_range(Cfg.LinkSkew));
+        if ($urandom_range(1)) link_up_again(router, p, up_at, $urandom_range(Cfg.LinkSkew));
+        else link_up_again(far, p ^ 1, up_at, $urandom_range(Cfg.LinkSkew));
+        if (up_at + Cfg.LinkSkew > last_change) last_change = up_at + Cfg.LinkSkew;
+        if (burst == 0) ends.push_back(far);
+      end
+      start = last_change + $urandom_range(300, 10);
+    end
+    while (cycle <= last_change) wait_cycles(1);
+    wait_epoch_bound(name, last_change, 3000, took);
+    epoch_labels_check(name);
+    wait_cycles(1000);
+    ends.push_back(router);
+    fault_finish(name, ends);
+  endtask
+
+  // A router drains seven epochs ahead of its active one, held by a local
+  // head behind a worm whose tail its source withholds. Its z+ link falls and
+  // rises, so the neighbors move two epochs past its target, and two heads of
+  // the neighbors' route epoch reach it on x- for z+. Once the worm's tail
+  // comes, the router must run its target and join its neighbors.
+  task automatic test_far_epoch_drain(string name);
+    int unsigned router;
+    int unsigned upstream;
+    int unsigned west;
+    int unsigned above;
+    int unsigned dst;
+    int unsigned slot;
+    int unsigned worm;
+    int unsigned local_head;
+    int unsigned first;
+    int unsigned second;
+    int unsigned none[$];
+    logic [31:0] override_value;
+    logic [31:0] values[$];
+    int unsigned nodes[$];
+    sr_epoch_t   active;
+    longint      last_run;
+    longint      down_at;
+    longint      up_at;
+    longint      start;
+    longint      took;
+    router = node_at(1, 1, 1, 1);
+    upstream = node_at(1, 2, 1, 1);
+    west = node_at(0, 1, 1, 1);
+    above = node_at(1, 1, 2, 1);
+    dst = node_at(Radix - 1, 1, 1, 1);
+    slot = upstream * 2;
+    nodes.push_back(router);
+    fault_start();
+
+    // Nothing moves on purpose while the router drains, so the stall watchdog waits longer
+    env.stall_limit = 40000;
+
+    // A dead x+ link at the upstream router leaves the worm the y- hop
+    link_down(upstream, 0, cycle + 1, 2);
+    wait_cycles(2);
+    wait_epoch(5000, last_run);
+
+    // The worm enters on y+ with x+ its only candidate, its source stops after four flits
+    worm = env.add_packet(upstream, dst, 0, MaxFlits, 0);
+    start = cycle;
+    while (env.inject_index[slot] < 4 || env.inject_id[slot] != int'(worm)) begin
+      if (cycle - start > 2000) sr_tb_log::fail($sformatf("%s: worm %0d not injected", name, worm));
+      wait_cycles(1);
+    end
+    env.inject_hold[slot] = 1;
+    wait_cycles(100);
+    `SR_CHECK(env.packets[worm].hops >= 2 && env.sent_open[router * MaxNetPorts][1] == int'(worm),
+              $sformatf("%s: worm %0d does not hold the x+ output VC of router %s (head at %s after %0d hops)", name,
+                        worm, env.node_str(router), env.node_str(env.packets[worm].at_node), env.packets[worm].hops));
+
+    // A local head waits for the same output VC
+    local_head = env.add_packet(router, dst, 0, 2, 0);
+    wait_cycles(100);
+    `SR_CHECK(env.packets[local_head].state == PacketInNetwork && env.packets[local_head].at_node == router,
+              $sformatf("%s: packet %0d not waiting at router %s", name, local_head, env.node_str(router)));
+
+    // Six OVERRIDE writes, each after the neighbors ran the epoch before
+    active = run_epoch[router];
+    override_value = '0;
+    for (int step = 1; step <= 6; step++) begin
+      override_value[3] = ~override_value[3];
+      apb_push(router, OpWrite, RegOverride, override_value);
+      wait_others(router, active + sr_epoch_t'(step), 6000);
+      `SR_CHECK(run_epoch[router] == active,
+                $sformatf("%s: router %s runs epoch %0d during the writes", name, env.node_str(router),
+                          run_epoch[router]));
+    end
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: router %s EPOCH %s after six writes", name, env.node_str(router), epoch_str(values[0]));
+
+    // The seventh write, then z+ falls at both ends and rises. Both heads
+    // leave the x- neighbor before the word without z+ reaches it.
+    override_value[3] = ~override_value[3];
+    apb_push(router, OpWrite, RegOverride, override_value);
+    wait_cycles(20);
+    first = env.add_packet(west, above, 0, 2, 0);
+    second = env.add_packet(west, above, 0, 2, 0);
+    down_at = cycle + 3;
+    up_at = down_at + 30;
+    link_down(router, 4, down_at, 0);
+    link_up_again(router, 4, up_at, 0);
+    wait_cycles(400);
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: router %s EPOCH %s, packets %0d and %0d at %s after %0d and %0d hops, epochs %0d and %0d", name,
+             env.node_str(router), epoch_str(values[0]), first, second, env.node_str(env.packets[first].at_node),
+             env.packets[first].hops, env.packets[second].hops, env.packets[first].epoch, env.packets[second].epoch);
+
+    // The worm's tail, then the worm and the local head leave
+    env.inject_hold[slot] = 0;
+    wait_epoch_bound(name, up_at, 3000, took);
+    wait_delivered(worm, 2000);
+    wait_delivered(local_head, 2000);
+    wait_delivered(first, 2000);
+    wait_delivered(second, 2000);
+    epoch_labels_check(name);
+    fault_finish(name, nodes);
+  endtask
+
+  // Every router but one runs epoch for 200 cycles in a row
+  task automatic wait_others(int unsigned skip, sr_epoch_t epoch, longint budget);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      bit running;
+      running = 1;
+      for (int n = 0; n < node_count; n++)
+        if (n != int'(skip) && !env.node_dead[n] && run_epoch[n] != epoch) running = 0;
+      if (running) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 200) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget)
+        sr_tb_log::fail($sformatf("routers other than %s not running epoch %0d %0d cycles after it started",
+                                  env.node_str(skip), epoch, budget));
+      wait_cycles(1);
+    end
+  endtask
+
   // MAIN
 
   initial begin
@@ -2643,6 +2916,8 @@ module tb_mesh;
       "join_9":             test_join(test_name, 9);
       "far_face_turn":      test_far_face_turn();
       "removal_allocated":  test_removal_allocated();
+      "link_flap_burst":    test_link_flap_burst(test_name);
+      "far_epoch_drain":    test_far_epoch_drain(test_name);
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
