@@ -726,7 +726,7 @@ package sr_tb_pkg;
             end
           end
         `SR_CHECK(found,
-                  $sformatf("%s packet %0d to %s: carried route %s, link VC %0d, epoch %0d, next route at %s seen %s, expected %s",
+                  $sformatf("[next_route] %s packet %0d to %s: carried route %s, link VC %0d, epoch %0d, next route at %s seen %s, expected %s",
                             where_port(node, port), id, node_str(packets[id].dst), route_str(packets[id].route),
                             flit.vc, header.epoch, node_str(next), route_str(header.route), route_str(expected)));
       end else begin

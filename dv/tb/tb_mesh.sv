@@ -3262,7 +3262,7 @@ module tb_mesh;
                      env.advertised[n]);
           if (first == "") first = $sformatf("router %s in %s", env.node_str(n), epoch_str(values[n]));
         end
-    sr_tb_log::fail($sformatf("%s: %s at cycle %0d, %0d cycles after the last link change, newest epoch %0d, %0d routers behind",
+    sr_tb_log::fail($sformatf("[epoch_hang] %s: %s at cycle %0d, %0d cycles after the last link change, newest epoch %0d, %0d routers behind",
                               name, first, cycle, cycle - from, env.newest_epoch, behind));
   endtask
 

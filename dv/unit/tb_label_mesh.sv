@@ -1960,7 +1960,7 @@ module tb_label_mesh
       end
       expected = ref_epoch_newer(far_epoch, labeled) ? far_epoch : sr_epoch_t'(labeled + 1'b1);
       check(epoch_state[r].target == expected,
-            $sformatf("%s started epoch %0d after running %0d with far word %0d, not %0d", node_text(r),
+            $sformatf("[far_start] %s started epoch %0d after running %0d with far word %0d, not %0d", node_text(r),
                       epoch_state[r].target, labeled, far_epoch, expected));
       settle("a seam router whose only live neighbor is far", RunBound);
       merging = 0;
