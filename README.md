@@ -78,13 +78,13 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +169.7 ps at the slow corner (`node_i` to `apb_rsp_o` in the register block), +369.6 ps register to register (local input to a switch allocator last-grant register), hold +1.1 ps at the fast corner, 379,166 cells | `make synth` |
 | clock on ASAP7, 4D build | 1.875 ns | synthesis only, before the switch allocator change of this version: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells. Not yet synthesized with the change | `make synth` |
 
-The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart, and a link that fails while the target is seven ahead (57,895 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
+The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart, a link that fails while the target is seven ahead, a router seven ahead whose drain is held until a link has fallen and risen, and a join eight epochs apart with the losing end's drain held (69,612 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (unbounded, k-induction at depth 3, on the 32-slot buffer), that a drained router runs the new epoch in the next cycle and completes a removal only when every term of Node removal holds (unbounded), and that an input VC holding a waiting head has it allocated or re-routed within the drain bound `B = R + G` of the specification (unbounded, for allocator grant times G of 16 and 64 cycles). The six proofs took 615 CPU seconds on a loaded machine. The proofs, their sizes and run times are in `doc/verification.rst`.
 
 `make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run on this version, nine in the `.ci/run` above and the other 26 by the same runner given their row numbers beside it, and every one was killed (see `doc/verification.rst`).
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on this version, the 4D figures on the version before.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on the version before the re-route of returned heads, the one cut record per packet and the `behind` flag of this version, and the 4D figures on a version before that. Neither build was synthesized again with those changes.
 
 The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from. The reset is timed from the clock tree step on.
 
@@ -105,10 +105,14 @@ The table gives the seven units laid out on this version by `make pnr`, two unit
 - The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`, marked `throughput`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). Two trials of packet admission, with occupancy caps on the pool and then with the caps and the share limit together, lowered the peak to 0.300 and 0.296 and failed `o1_response_drain`, so admission is not in this version ("Packet admission trial" in `doc/verification.rst`). The length field in the head, its check at the local input and the local input's own testbench came with admission and are not in this version either.
 - With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`, marked `throughput`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
-- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). A rule with two flags in sideband bits 62 and 63 ended the ring runs of a copy of the message model (rings of four parts, 64,391 states with the two-part joins, no error), but it has been neither reviewed nor written into the specification or the RTL.
-- A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). No test or model run reaches the case.
+- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not drain while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
+- A router whose target is already seven epochs after its active one cannot step, so when a far neighbor's epoch lies exactly eight after that target, a head waiting for the port to it ahead of an old-epoch head in its VC holds the run for good, and its neighbors stay in labeling (Joining parts). `link_flap_burst_3d` (marked `epoch_hang`) reaches it: after four bursts of link falls at one router, (1,0,0) stays in draining with active 0 and target 7 while the newest epoch is 15. A copy of the message model reaches it too. Closing it needs the forwarded head to carry the epoch of the word its route was made from.
+- Node removal is not exact when the node being removed is a flagged router held seven ahead (design review C3, serious). A neighbor that leaves it out shows stable labels with it alive, a router one hop further routes a packet toward it with the newest epoch, and that packet can be decoded at the neighbor after the node has completed and enter it. No test builds the case.
+- `label_3d_all_far` (marked `far_start`) fails its check of the epoch a seam router starts after running the one it labeled with only a far neighbor: it started 2 while the bench saw the far word 3. The step rule of Joining parts makes the far neighbor step in the same cycles (design review C2), and the specification does not state from which cycle a received word counts for a start (C1), so it is not settled whether the bench or the RTL is wrong. This test passed before the step rule.
+- `link_flap_burst_4d` (marked `next_route`) fails the monitor's next-route check for a head of epoch 7 at (2,2,1,1). The mesh monitor keeps one set of labels per epoch, and a trigger held at seven ahead gives that epoch two (see the monitor line below). Whether the RTL's route is legal under the later labels was not checked.
+- A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
-- Node removal is exact only while each lookahead route is made from a word of its epoch or a newer one. The fallback lookahead word can be older when a neighbor's count drops at a round end (found by reasoning, not by a test), and a route made from it could still name a removed node.
+- Node removal is exact only while each lookahead route is made from a word of its epoch or a newer one. The fallback lookahead word can be older when a neighbor's count drops at a round end, and a route made from it could still name a removed node. An assertion written for the `behind` flag saw such a word in `label_4d_join_8` (kept count 6 with diameter 8, word of epoch 1 under route epoch 3).
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - `ip3d_x_cut_queue_seed1`, `ip3d_y_cut_queue_seed2` and `ip4d_w_cut_queue_seed3` fail their own check that the cut-record guard held a worm back (marked `guard_reach`). With the records counted as Fault records states (the one on offer has left the queue), no round of the scenario has a worm to hold back while two records wait behind the one on offer (design review E12). Every cut record is offered with its fields and none is lost.
