@@ -485,3 +485,77 @@ The completion rule of Node removal and the ``toward`` bit of Sideband were give
      - None needed.
 
 The reviewer found sound: an allocation made before the neighbor's run is shown in ``toward``, the records waiting in a port and the cut record of an unsent tail, no hang when a neighbor's link falls or a neighbor is removed as well, and a link that comes up after completion. Not checked: the RTL, the 4D build, a sideband latency above ``LinkLatency``, a link up at one end only for longer than the skew, the epoch-change indication and ordered flows during a removal.
+
+Review of the behind flag
+=========================
+
+A router held seven epochs ahead of its active one could stay in draining for good: its run waited on an old-epoch head queued behind a head for a port whose link had fallen and risen, the port came into use only once the neighbor advertised stable labels, and the neighbor waited in its rounds for the router's word of an epoch eight or more after the router's active one, which the router could not start before its run. The rule of Joining parts that breaks this wait (sideband bit 62 ``behind``, and the neighbor that leaves a flagged router out of its rounds) was given, with its specification text and message model but before its RTL, to one reviewer who had no part in it. The reviewer read the requirements, the architecture notes, the specification and the models, ran the message model and copies of it, and did not read the RTL. The rule was then changed as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - B1
+     - A router A leaves its flagged neighbor R out and runs the newer epoch, still routing into R from R's older lookahead word but tagging the heads with its own route epoch. R honors such a head after its own run, so a removed node next to R can take a packet after completion, and a head can be routed into a dead end.
+     - serious
+     - A router does not enter draining while it leaves a flagged neighbor out, or before a round has counted it again, so its route epoch stays at ``active`` and no head it sends carries an epoch newer than the word its route was made from (Joining parts).
+     - Assertions ``BehindHoldsDrain`` and ``BehindRoutesActive``. ``label_3d_far_neighbor_drain``, ``label_4d_far_neighbor_drain``.
+   * - B2
+     - Parts exactly eight epochs apart join with traffic across the seam. The losing seam router's target is then eight before the winning epoch, so the winning words are never newer than its route epoch and never become lookahead words. A head for the seam port ahead of an old-epoch head holds its run for good.
+     - serious
+     - Outside idle a far word exactly eight epochs after ``target`` starts ``target + 1`` (the step of Joining parts). Open where ``target`` is already seven after ``active``, which cannot step (README known issues).
+     - ``label_3d_join_8_drain``, ``label_4d_join_8_drain``, the message model's join run with the seam router's drain held. ``link_flap_burst_3d`` (marked ``epoch_hang``) reaches the open form.
+   * - B3
+     - Every neighbor that leaves a flagged router out counts it as safe. With three faulty nodes around it, packets are routed through it into a dead end and sunk until it runs and the neighbors relabel, which can take as long as its drain is held.
+     - minor
+     - A flagged neighbor that is left out counts as unsafe in every subnetwork until its word of the target is kept (Joining parts). Far neighbors still count as safe (row Q2).
+     - Assertion ``BehindUnsafe``.
+   * - B4
+     - The model's seven-ahead run leaves the flag set in idle, and a flag on every left-out port, undetected, and switches the label checks off before the settle point.
+     - minor
+     - A seven-ahead start with the rest five epochs after the target and a join run with the drain held were added. Head routes and lookahead words are still not modeled.
+     - ``make model``: 69,612 states, no error. Copies without the flag, the step or the drain hold each fail.
+   * - B5
+     - The rule was in the specification and the package only.
+     - minor
+     - Built in the label engine with the assertions above.
+     - The label bench and mesh tests above, ``far_epoch_drain_3d`` and ``far_epoch_drain_4d``.
+
+The reviewer also found sound: the flag needs an eight-epoch spread, so a single link fault, a link flap, two adjacent faults and a plain removal never set it; two joining parts do not livelock. Not checked: the RTL, the 4D build, the 3,000-cycle bound in numbers and the ring of parts (K1).
+
+Review of the step and the drain hold
+=====================================
+
+The step of row B2 and the drain hold of row B1 were written after the review above started, so they were given, after their RTL was written and before merge, to a second reviewer with no part in them. The reviewer read the documents and the label bench, worked every case by hand and read neither the RTL nor ran a model. All three rows are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - C1
+     - A seam router whose only live neighbor is far runs the epoch it labeled, and in its first idle cycles two newer neighbor epochs pass on that port. The specification does not state from which cycle a received word counts for a start, for far and for the step, so the epoch it must start next is not defined, and ``label_3d_all_far`` expects the later word.
+     - minor
+     - Open. Epoch phases should state the cycle from which a received word counts, and the bench should compare with the word of that cycle.
+     - ``label_3d_all_far`` (marked ``far_start``).
+   * - C2
+     - In a join nine epochs apart each end's first word after the rise is its idle word from before its own trigger, so the step also makes the winning end step, and the losing part can take the winning part's idle word and label it seven ahead, which is the precondition of the open form of B2. The two ends do not step each other without end.
+     - minor
+     - Open. Far and the step could be judged only after the first word following a rise, and Joining parts should no longer say that both ends keep the distance.
+     - None yet.
+   * - C3
+     - The node being removed is itself flagged, held seven ahead. Its neighbor A leaves it out, does not drain, and still shows stable labels with the node alive. A router M one hop further runs the newer epoch from those words and routes a packet for the node into A with that epoch. The node later runs and completes, A runs the same epoch, and the packet, decoded at A with a current epoch, is not re-routed and enters the node after completion.
+     - serious
+     - Open. A router that showed stable labels with a flagged port left out could start ``target + 1`` when those labels change, so that heads carrying the old target are re-routed.
+     - None yet (README known issues).
+
+The reviewer also found sound: the step keeps ``target`` within seven of ``active`` and never makes two ends step each other back; no new permanent drain hold except in the ring of parts (K1) and the open form of B2; a flagged neighbor counted as unsafe is not disabled, since ``alive`` stays set. Not checked: the RTL, the 4D build, any model run, joins over several links, a reset during a join, and ``settled`` and the epoch-change indication under the hold.

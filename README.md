@@ -31,7 +31,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 
 - Four-stage pipeline: pin register, buffer write and head decode, VC and speculative switch allocation with the next-hop route computed for both candidates, buffer read and crossbar into the output register.
 - Lookahead routing over the planes xy and zy (3D) or xy, yz and zw (4D), split into increasing and decreasing networks with the paper's VC assignment, plus the deroute, two escapes, a destination check that reaches a destination behind one dead link, and edge rules (top row detour, far face run and far top corner) under which no pair fails and no packet under way is lost with one dead link or faulty node on meshes with at least three rows along the last plane's hd dimension.
-- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch whatever the distance between their epochs.
+- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch, except in the cases under Known issues, and a router that cannot follow a far neighbor says so in its word (`behind`), so its neighbors stop waiting for it.
 - Link-down handling: worms cut at the sender, poisoned tails at the receiver, unsent heads re-routed from their own slots, heads re-routed when every candidate port is down, and a fault record for each packet that occupied the failed link.
 - Node removal, fault map override, and an epoch-change indication that holds ordered injection while routers change epoch.
 - 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, credit-init per VC and for the pool, and a sender-side limit on each VC's share of the pool.
