@@ -560,9 +560,9 @@ The removal is complete in the first cycle ``c`` in which all of these hold:
 
 The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 follows it until the command is cleared, and its rise sets the ``REMOVED`` interrupt status bit. A clear of the command whose access phase falls in ``c`` wins, so neither bit 1 nor ``REMOVED`` is set. The conditions of ``c`` are read from registers, so a neighbor's word counts from the second cycle after it is on ``sideband_i``, and the words of ``c`` are those received up to ``c - 2``.
 
-Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
+Completion is exact, except where the node being removed sets ``behind`` while a neighbor leaves it out (see Joining parts), a case this version does not resolve. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
 
-- A neighbor no longer routes to the node once it runs an epoch started while the command was set. Its labels of such an epoch are stable only after it has kept the node's word of that epoch, because a round needs a word from every live port, and that word advertises removal. So the node's ``usable`` and ``alive`` bits are clear in every word the neighbor advertises for that epoch or for a later one while the command is set, and no route made from those words names the node. The neighbor runs the epoch only after no input VC holds an unallocated head of an older epoch (see Heads and epochs), so each head routed under older labels was allocated before the run, or re-routed. A head that reaches the neighbor later with an older epoch is re-routed there from the neighbor's own word. Every other head carries a route made from a word of the neighbor of the head's epoch or a newer one (see Heads and epochs), so it does not name the node either.
+- A neighbor no longer routes to the node once it runs an epoch started while the command was set. It drains such an epoch only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not drain while it leaves a flagged port out. That word advertises removal. So the node's ``usable`` and ``alive`` bits are clear in every word the neighbor advertises for that epoch or for a later one while the command is set, and no route made from those words names the node. The neighbor runs the epoch only after no input VC holds an unallocated head of an older epoch (see Heads and epochs), so each head routed under older labels was allocated before the run, or re-routed. A head that reaches the neighbor later with an older epoch is re-routed there from the neighbor's own word. Every other head carries a route made from a word of the neighbor of the head's epoch or a newer one (see Heads and epochs), so it does not name the node either.
 - Hence no output VC toward the node is allocated in the cycle of the run or after it. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run, so it shows as a held output VC in every word built after the run. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
 - ``toward`` clear in the word built in cycle ``t`` means that no flit was on the neighbor's pins toward the node in cycles ``t - LinkLatency - LinkSkew`` to ``t``, and that no output VC toward it is held. Each flit reaches the node's pins within ``LinkLatency`` cycles, so every flit the neighbor sent on the link was at the node's pins by ``t - LinkSkew``, and is inside the node (input register, buffer, a later port or an eject queue) or has left it before the word is received. The empty terms then cover it. The rule needs no bound on sideband latency.
 - The node's own output ports are not in use, so every flit it sent reached the neighbor at least ``LinkSkew`` cycles before ``c``, and a link that falls after ``c`` finds no worm to cut and no tail to report as unconfirmed.
