@@ -47,7 +47,7 @@ An epoch number gets a new fault map when a router advertises it and no instance
 - A trigger held while ``target`` is seven epochs ahead of ``active`` starts nothing and reaches the labels of ``target``. When a trigger router keeps advertising its old epoch for 128 cycles, the change goes to that epoch.
 - A router in reset has no epoch, and its link changes are no triggers. A change whose ends both lack an epoch, as after a reset of the whole mesh, goes to the newest epoch, because the routers label the epoch they join from the link state as it is then.
 
-A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it. The monitor keeps one map per epoch and does not accept both. No present test is known to hold a trigger, so this case has not been exercised. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it. The monitor keeps one map per epoch and does not accept both. ``link_flap_burst_4d`` holds such a trigger and fails the next-route check at a router that labeled the epoch without the change, so it is marked ``next_route``. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
@@ -719,7 +719,7 @@ build  cells     area (um2)   setup WC (ps)     hold BC (ps)    worst path
 4D     n/a       n/a          n/a               n/a             not finished, technology mapping had not ended 90 minutes after the run started
 =====  ========  ===========  ================  ==============  ==================================================
 
-In the 3D build the worst register-to-register path is now +369.6 ps, from a port-up register of the local input to an input-stage last-grant register of the switch allocator. Before the change it was +67.7 ps. The 3D figures are from ``make synth BUILDS=3d`` on this version, node removal change included. With the switch allocator change alone the build gave 378,710 cells and +126.9 ps on the same pin path. The switch allocator alone, synthesized with its unit port budgets (``syn/run_flow.sh synth sr_pnr_sw_alloc``), went from -129.4 ps (5,602 cells) to +192.1 ps (5,718 cells, 605.4 um2) at the slow corner, with hold +38.5 ps at the fast corner.
+In the 3D build the worst register-to-register path is now +369.6 ps, from a port-up register of the local input to an input-stage last-grant register of the switch allocator. Before the change it was +67.7 ps. The 3D figures are from ``make synth BUILDS=3d`` on the version before the re-route of returned heads, the one cut record per packet and the ``behind`` flag, node removal change included. With the switch allocator change alone the build gave 378,710 cells and +126.9 ps on the same pin path. The switch allocator alone, synthesized with its unit port budgets (``syn/run_flow.sh synth sr_pnr_sw_alloc``), went from -129.4 ps (5,602 cells) to +192.1 ps (5,718 cells, 605.4 um2) at the slow corner, with hold +38.5 ps at the fast corner.
 
 Gate-level checks
 -----------------
@@ -738,34 +738,25 @@ check                       result on the 3D netlist of ``make synth BUILDS=3d``
 Layout
 ------
 
-``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. The register block, input port and output port figures below come from one ``make pnr`` of the previous version of the RTL, whose logic in those units is the same apart from the ``toward`` output of the output port, run in three streams on a machine shared with other builds. The switch allocator, the crossbar and the route computation were laid out on this version. All were read with ``make pnr-report``. Slack is in ps.
+``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. Unit outputs to other units have an output minimum of minus the 20 ps input minimum, so the hold checks of a path between two units meet as the setup budgets do, and the flow repairs hold to 25 ps (``HOLD_SLACK_MARGIN``), because the BC hold slack of unit outputs came out up to 18 ps lower after detailed routing than the global route estimate. The seven units below were laid out on this version, two at a time on a machine shared with other builds. Their RTL is the same as in the previous version. Slack is in ps.
 
-==============  =======  =========  ==============================================================================
-unit            cells    area um2   result
-==============  =======  =========  ==============================================================================
-register block  4,714    621.8      pass: setup +79.1 WC and +249.4 BC, hold +12.4 WC and +1.6 BC, reset recovery and
-                                    removal met, no DRC violation, no unrouted net, 17.2 minutes
-switch          6,425    643.7      fails hold at the BC corner by 10.8 ps, from an ``st_grant_o`` register to its
-allocator                           output port, with setup +43.7 WC and +265.6 BC, hold +26.3 WC, no DRC violation,
-                                    no unrouted net, 23 minutes. This run is of the present RTL, alone on the machine
-                                    apart from CI. An earlier run of the previous arbiters was stopped by the
-                                    out-of-memory killer with setup -145.1 ps WC after global routing
-input port      n/a      n/a        not finished: the stream was stopped during clock tree synthesis. After detailed
-                                    placement setup was -254.7 ps WC (TNS -33,506 ps), from ``va_grant_i`` to
-                                    ``sa_req_o``
-output port     n/a      n/a        not run: its stream was stopped before it started
-crossbar        9,543    888.2      pass on this version: setup +173.6 WC and +330.5 BC, hold +87.2 WC and +53.8 BC,
-                                    no DRC violation, no unrouted net, 57.1 minutes
-route           568      50.8       pass on this version: setup +218.0 WC and +610.2 BC, hold +92.2 WC and +53.0 BC,
-computation                         no DRC violation, no unrouted net, 3.8 minutes
-others          n/a      n/a        not run on either version
-==============  =======  =========  ==============================================================================
+=================  =======  =========  ========  ========  =======  =======  ===  ========  =======
+unit               cells    area um2   setup WC  setup BC  hold WC  hold BC  DRC  unrouted  minutes
+=================  =======  =========  ========  ========  =======  =======  ===  ========  =======
+register block     4,751    624.5      +32.2     +227.1    +36.3    +15.4    0    0         14.4
+crossbar           9,543    888.2      +173.6    +330.5    +67.2    +33.8    0    0         24.6
+route computation  568      50.8       +218.0    +610.2    +72.2    +33.0    0    0         4.7
+VC allocator       17,630   1,744.8    -423.3    +156.5    +38.6    +8.8     0    0         45.6
+switch allocator   6,753    667.6      +23.7     +216.8    +51.1    +9.4     0    0         28.0
+local output       5,018    748.4      +6.0      +52.3     +41.1    +9.6     0    0         15.3
+output port        8,391    1,207.2    -124.4    +50.9     +49.5    +7.2     0    0         23.0
+=================  =======  =========  ========  ========  =======  =======  ===  ========  =======
 
-The new arbiters of the switch allocator gained 321.5 ps at synthesis with the same port budgets (above) and meet setup after routing. The hold miss is at an output with the SDC's minimum output delay, which the flow's hold repair did not fix. The input port's worst path is a budget conflict, not a slow circuit. ``sa_req_o`` is budgeted as a register through a few gates (0.25 of the period), but it depends on ``va_grant_i`` (0.15) through about ten gates, so the unit has 188 ps for a path that takes 442 ps after placement. Moving ``sa_req_o`` and the switch allocator's ``req_i`` to a later arrival needs both units run again, and the budget is left as it is in this version.
+The VC allocator misses setup from ``ovc_free_i`` to ``win_o``: the path has 0.40 of the period and takes about 1,170 ps through the candidate choice on the free mask and the output VC arbiters, and it already missed by 424 ps at floorplan. The output port misses from ``sel_i`` to ``ovc_credit_o``: the path has 0.20 of the period and takes about 500 ps, because the grant decides which VC is charged and the pool and share selects wait on it. Both are misses of the logic. The input port, local input, label engine and reconfiguration controller changed in this version and were not completed on it (README known issues). The input port's worst path after placement is a budget conflict: ``sa_req_o`` is budgeted at 0.25 of the period but depends on ``va_grant_i`` (0.15) through about ten gates.
 
 Not yet done
 ============
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
-- The layout (``make pnr``) passes for the register block, the crossbar and the route computation, the switch allocator misses hold by 10.8 ps, and the other seven units have not completed (see Layout above).
+- The layout (``make pnr``) passes for five units, the VC allocator and the output port miss setup at the WC corner, and the input port, local input, label engine and reconfiguration controller have not completed on this version (see Layout above).
