@@ -752,7 +752,7 @@ local output       5,018    748.4      +6.0      +52.3     +41.1    +9.6     0  
 output port        8,391    1,207.2    -124.4    +50.9     +49.5    +7.2     0    0         23.0
 =================  =======  =========  ========  ========  =======  =======  ===  ========  =======
 
-The VC allocator misses setup from ``ovc_free_i`` to ``win_o``: the path has 0.40 of the period and takes about 1,170 ps through the candidate choice on the free mask and the output VC arbiters, and it already missed by 424 ps at floorplan. The output port misses from ``sel_i`` to ``ovc_credit_o``: the path has 0.20 of the period and takes about 500 ps, because the grant decides which VC is charged and the pool and share selects wait on it. Both are misses of the logic. The input port, local input, label engine and reconfiguration controller changed in this version and were not completed on it (README known issues). The input port's worst path after placement is a budget conflict: ``sa_req_o`` is budgeted at 0.25 of the period but depends on ``va_grant_i`` (0.15) through about ten gates.
+The VC allocator misses setup from ``ovc_free_i`` to ``win_o``: the path has 0.40 of the period and takes about 1,170 ps through the candidate choice on the free mask and the output VC arbiters, and it already missed by 424 ps at floorplan. The output port misses from ``sel_i`` to ``ovc_credit_o``: the path has 0.20 of the period and takes about 500 ps, because the grant decides which VC is charged and the pool and share selects wait on it. Both are misses of the logic. The input port, local input and label engine changed in this version, and none of them nor the reconfiguration controller completed its layout on it. The input port reached global routing with setup -350.3 ps WC, and both of its detailed routing runs were ended by the out-of-memory killer at about 12.9 GB beside the test builds. The input port's worst path after placement is a budget conflict: ``sa_req_o`` is budgeted at 0.25 of the period but depends on ``va_grant_i`` (0.15) through about ten gates.
 
 Not yet done
 ============
