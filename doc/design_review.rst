@@ -514,7 +514,7 @@ A router held seven epochs ahead of its active one could stay in draining for go
      - Every neighbor that leaves a flagged router out counts it as safe. With three faulty nodes around it, packets are routed through it into a dead end and sunk until it runs and the neighbors relabel, which can take as long as its drain is held.
      - minor
      - A flagged neighbor that is left out counts as unsafe in every subnetwork until its word of the target is kept (Joining parts). Far neighbors still count as safe (row Q2).
-     - Assertion ``BehindUnsafe``.
+     - None. No test compares the labels shown while a flagged neighbor is left out with a reference.
    * - B4
      - The model's seven-ahead run leaves the flag set in idle, and a flag on every left-out port, undetected, and switches the label checks off before the settle point.
      - minor

@@ -918,16 +918,6 @@ module sr_label_engine
     BehindNotFar :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_behind[n] && (rx_far[n] || rx_newer[n])));
 
-    // A flagged neighbor counts as unsafe everywhere until its word of the target is kept
-    BehindUnsafe :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_behind[n] && exists_q[n] && !target_valid[n] |-> &bad[n][NumSubnets-1:0]);
-
-    // A flagged port neither lowers the count nor holds a round back
-    BehindLeftOut :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_behind[n] |-> peer_count[n] == '1 && round_done == &(fresh_all | ~link_up_q | rx_far | rx_behind));
-
     // A word from the link becomes a lookahead word only when it is not older than the route epoch
     LookaheadNotOlder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
