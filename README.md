@@ -59,7 +59,7 @@ A test that misses a target of the requirements stays in its list with a mark th
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version, on 8 cores shared with a layout run and, for its first half hour, with a gate-level build that took the machine out of memory. Lint, elaboration and the six proofs passed. The tests took 4,400 s (12,321 CPU seconds) and ended with 165 passed, 3 failed and the 7 known issues below. The three failures were wall-clock time-outs in the out-of-memory period (`link_down_3d_edge` past 900 s, `uniform_4d_seed31` and `uniform_4d_seed32` past 1,800 s), and each passed when run again alone with the same binary (43 s, 366 s and 363 s). Its mutant rows had not finished after 90 minutes, most of it spent on the rows of the mesh and label benches, and the other rows were run beside it, as stated below. On two cores the tests alone need about 12,300 CPU seconds, so the run there will take well over three hours. This was estimated, not measured.
+`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version with an empty HOME, on 8 cores shared for part of the time with a layout run, and took 3,381 s. Lint, elaboration and the six proofs passed. The tests took 1,734 s (6,602 CPU seconds) and ended with 189 passed, 0 failed and the 10 known issues below, each failing only its named check. All 35 mutant rows that are not waived were killed. The run ended with `230 passed, 0 failed`. On two cores the run is estimated, not measured, at well over an hour.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
@@ -82,7 +82,7 @@ The label and epoch protocol was model-checked in rumur before its RTL: the mess
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (unbounded, k-induction at depth 3, on the 32-slot buffer), that a drained router runs the new epoch in the next cycle and completes a removal only when every term of Node removal holds (unbounded), and that an input VC holding a waiting head has it allocated or re-routed within the drain bound `B = R + G` of the specification (unbounded, for allocator grant times G of 16 and 64 cycles). The six proofs took 615 CPU seconds on a loaded machine. The proofs, their sizes and run times are in `doc/verification.rst`.
 
-`make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run on this version, nine in the `.ci/run` above and the other 26 by the same runner given their row numbers beside it, and every one was killed (see `doc/verification.rst`).
+`make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run on this version in the `.ci/run` above, and every one was killed (see `doc/verification.rst`).
 
 The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on the version before the re-route of returned heads, the one cut record per packet and the `behind` flag of this version, and the 4D figures on a version before that. Neither build was synthesized again with those changes.
 
