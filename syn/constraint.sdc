@@ -137,15 +137,16 @@ switch $::env(DESIGN_NAME) {
     pin_inputs {node_i extent_i link_up_i sideband_i}
     pin_outputs {sideband_o}
     arrives register {override_i removal_i epoch_i start_i run_i}
-    departs register {newer_valid_o newer_epoch_o settled_o peers_ran_o}
+    arrives gated {toward_i}
+    departs register {newer_valid_o newer_epoch_o settled_o peers_clear_o}
     departs gated {stable_o label_o}
     departs label {own_word_o neighbor_word_o port_up_o}
   }
   sr_pnr_reconfig {
     pin_inputs {extent_i link_up_i}
     pin_outputs {epoch_change_o}
-    arrives register {newer_valid_i newer_epoch_i settled_i peers_ran_i cmd_i}
-    arrives gated {stable_i label_i}
+    arrives register {newer_valid_i newer_epoch_i settled_i peers_clear_i cmd_i}
+    arrives gated {stable_i label_i toward_i eject_empty_i}
     arrives record {drain_i empty_i in_record_i out_record_i}
     departs register {epoch_o start_o run_o inject_enable_o ordered_hold_o}
     departs grant {in_record_ready_o out_record_ready_o}
@@ -219,6 +220,7 @@ switch $::env(DESIGN_NAME) {
     arrives register {sel_i alloc_i}
     arrives grant {record_ready_i}
     departs free {ovc_free_o}
+    departs gated {toward_o}
     departs credit {ovc_credit_o}
     departs record {record_o}
   }

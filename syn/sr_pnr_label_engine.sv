@@ -17,6 +17,7 @@ module sr_pnr_label_engine
 
     input logic [NumNetPorts-1:0] override_i,
     input logic                   removal_i,
+    input logic [NumNetPorts-1:0] toward_i,
 
     input  sr_epoch_state_t                      epoch_i,
     input  logic                                 start_i,
@@ -25,7 +26,7 @@ module sr_pnr_label_engine
     output sr_epoch_t                            newer_epoch_o,
     output logic                                 stable_o,
     output logic            [StabilityWidth-1:0] settled_o,
-    output logic                                 peers_ran_o,
+    output logic                                 peers_clear_o,
 
     output sr_sb_word_t                        own_word_o,
     output sr_sb_word_t [NumNetPorts-1:0]      neighbor_word_o,
@@ -45,6 +46,7 @@ module sr_pnr_label_engine
       .sideband_o     (sideband_o),
       .override_i     (override_i),
       .removal_i      (removal_i),
+      .toward_i       (toward_i),
       .epoch_i        (epoch_i),
       .start_i        (start_i),
       .run_i          (run_i),
@@ -52,7 +54,7 @@ module sr_pnr_label_engine
       .newer_epoch_o  (newer_epoch_o),
       .stable_o       (stable_o),
       .settled_o      (settled_o),
-      .peers_ran_o    (peers_ran_o),
+      .peers_clear_o  (peers_clear_o),
       .own_word_o     (own_word_o),
       .neighbor_word_o(neighbor_word_o),
       .port_up_o      (port_up_o),

@@ -19,7 +19,9 @@ module sr_pnr_output_port
     output logic         [NumVcs-1:0] ovc_credit_o,
 
     output sr_record_req_t record_o,
-    input  logic           record_ready_i
+    input  logic           record_ready_i,
+
+    output logic toward_o
 );
 
   sr_output_port #(
@@ -39,7 +41,8 @@ module sr_pnr_output_port
       .ovc_free_o    (ovc_free_o),
       .ovc_credit_o  (ovc_credit_o),
       .record_o      (record_o),
-      .record_ready_i(record_ready_i)
+      .record_ready_i(record_ready_i),
+      .toward_o      (toward_o)
   );
 
 endmodule
