@@ -738,7 +738,7 @@ check                       result on the 3D netlist of ``make synth BUILDS=3d``
 Layout
 ------
 
-``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. Unit outputs to other units have an output minimum of minus the 20 ps input minimum, so the hold checks of a path between two units meet as the setup budgets do, and the flow repairs hold to 25 ps (``HOLD_SLACK_MARGIN``), because the BC hold slack of unit outputs came out up to 18 ps lower after detailed routing than the global route estimate. The seven units below were laid out on this version, two at a time on a machine shared with other builds. Their RTL is the same as in the previous version. Slack is in ps.
+``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. Unit outputs to other units have an output minimum of minus the 20 ps input minimum, so the hold checks of a path between two units meet as the setup budgets do, and the flow repairs hold to 25 ps (``HOLD_SLACK_MARGIN``), because the BC hold slack of unit outputs came out up to 18 ps lower after detailed routing than the global route estimate. The nine units below were laid out on this version, one to three at a time on a machine shared with other builds. The layout wrappers of the reconfiguration controller and the label engine no longer matched their units' ports and did not elaborate, and the output port's wrapper left ``toward_o`` unconnected, so its logic was dropped. The wrappers were brought up to date, with ``toward`` budgeted as a few gates after a register, and the output port was laid out again with them. Slack is in ps.
 
 =================  =======  =========  ========  ========  =======  =======  ===  ========  =======
 unit               cells    area um2   setup WC  setup BC  hold WC  hold BC  DRC  unrouted  minutes
@@ -749,14 +749,16 @@ route computation  568      50.8       +218.0    +610.2    +72.2    +33.0    0  
 VC allocator       17,630   1,744.8    -423.3    +156.5    +38.6    +8.8     0    0         45.6
 switch allocator   6,753    667.6      +23.7     +216.8    +51.1    +9.4     0    0         28.0
 local output       5,018    748.4      +6.0      +52.3     +41.1    +9.6     0    0         15.3
-output port        8,391    1,207.2    -124.4    +50.9     +49.5    +7.2     0    0         23.0
+output port        8,245    1,194.4    -104.1    +50.8     +48.8    +6.4     0    0         39.9
+reconfiguration    9,601    1,516.2    -65.4     +201.8    +55.4    +4.2     0    0         66.0
+input port         46,556   6,112.0    -302.0    -15.8     +78.6    +33.4    0    0         167.4
 =================  =======  =========  ========  ========  =======  =======  ===  ========  =======
 
-The VC allocator misses setup from ``ovc_free_i`` to ``win_o``: the path has 0.40 of the period and takes about 1,170 ps through the candidate choice on the free mask and the output VC arbiters, and it already missed by 424 ps at floorplan. The output port misses from ``sel_i`` to ``ovc_credit_o``: the path has 0.20 of the period and takes about 500 ps, because the grant decides which VC is charged and the pool and share selects wait on it. Both are misses of the logic. The input port, local input and label engine changed in this version, and none of them nor the reconfiguration controller completed its layout on it. The input port reached global routing with setup -350.3 ps WC, and both of its detailed routing runs were ended by the out-of-memory killer at about 12.9 GB beside the test builds. The input port's worst path after placement is a budget conflict: ``sa_req_o`` is budgeted at 0.25 of the period but depends on ``va_grant_i`` (0.15) through about ten gates.
+The VC allocator misses setup from ``ovc_free_i`` to ``win_o``: the path has 0.40 of the period and takes about 1,170 ps through the candidate choice on the free mask and the output VC arbiters, and it already missed by 424 ps at floorplan. The output port misses from ``sel_i`` to ``ovc_credit_o``: the path has 0.20 of the period, and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses from the record queue's valid flags to the record count in ``status_o``, which must arrive by 0.40 of the period. The input port misses from a queue's front pointer to ``sa_req_o`` at the WC corner and from ``va_grant_i`` to ``sa_req_o`` at the BC corner. ``sa_req_o`` is budgeted at 0.25 of the period but depends on ``va_grant_i`` (0.15) through about ten gates, a conflict of the budgets seen already after placement. These are misses of the logic. The input port's detailed routing took about 11.7 GB. The local input and label engine were not laid out on this version.
 
 Not yet done
 ============
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
-- The layout (``make pnr``) passes for five units, the VC allocator and the output port miss setup at the WC corner, and the input port, local input, label engine and reconfiguration controller have not completed on this version (see Layout above).
+- The layout (``make pnr``) passes for five units, the VC allocator, the output port, the reconfiguration controller and the input port miss setup, and the local input and label engine have not been laid out on this version (see Layout above).
