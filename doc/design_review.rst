@@ -559,3 +559,40 @@ The step of row B2 and the drain hold of row B1 were written after the review ab
      - None yet (README known issues).
 
 The reviewer also found sound: the step keeps ``target`` within seven of ``active`` and never makes two ends step each other back; no new permanent drain hold except in the ring of parts (K1) and the open form of B2; a flagged neighbor counted as unsafe is not disabled, since ``alive`` stays set. Not checked: the RTL, the 4D build, any model run, joins over several links, a reset during a join, and ``settled`` and the epoch-change indication under the hold.
+
+Review of the head epoch tag and far lookahead words
+====================================================
+
+A router whose target is seven epochs ahead cannot step, and its drain can wait on a head whose only port leads to a neighbor that labels an epoch exactly eight after that target (Joining parts). We proposed two rules to break that wait. First, a forwarded head carries the epoch of the lookahead word its route was made from, not ``route``. Second, a stable far word becomes a lookahead word. One reviewer with no part in the proposal read the specification and the earlier rows, worked the cases by hand, and read neither RTL nor model. The change is not in this version. The message model of the proposal (a copy of ``sr_epoch_messages`` with both rules and a run with the rest of the mesh six epochs after the held router's target) passed with 73,264 states, and without the far word the new run failed at its 200-cycle bound. With the far word but without the tag, a held head reached its receiver eight epochs before that receiver's target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - D1
+     - The tag does not close C3. A neighbor that leaves a flagged node being removed out shows stable labels with the node alive, a router one hop further routes a packet for the node with that epoch, and once the node catches up the neighbor relabels and runs the same epoch with the node faulty. The head's epoch is not older than ``active``, so it is honored and enters the node after completion.
+     - serious
+     - Open. Candidate: a candidate whose port has its bit clear in the router's own ``alive`` mask of the route epoch counts as down for the head, so the head is re-routed from the router's own word. Needs its own review.
+     - None yet. A mesh test of a flagged node being removed with traffic for it from two hops away.
+   * - D2
+     - A head tagged from a far word is allocated and waits unsent while its receiver's eject is held. Its sender runs on, the far router counts it again and runs eight more epochs, and the head then arrives exactly eight epochs before the receiver's ``active``, which serial arithmetic cannot order. Under the present rule the same head would be sixteen behind and look current, so the gap exists today.
+     - minor
+     - Open. The specification should state the limit, or release and re-route a head that holds an output VC unsent while its router runs seven epochs.
+     - None yet.
+   * - D3
+     - In labeling a far word can also be older than the route epoch by serial arithmetic (active 0, target 2, word 9), so "older words are never taken" and "far words are taken" disagree.
+     - minor
+     - State that far is judged first, in every phase outside idle.
+     - Label bench: a stable far word arriving in labeling and in draining.
+   * - D4
+     - Several sentences of Sideband, Joining parts and Heads and epochs assume that a head carries its sender's route epoch, and the reason given for never taking older words no longer holds.
+     - minor
+     - Rewrite them with the change, and state that the drain hold of B1 stays, because node removal and the wrap argument rest on it.
+     - None.
+
+The reviewer also found sound: the hang of Joining parts resolves under both rules with the far neighbor on any port, with several far neighbors, and with the far link falling and rising again; heads not yet allocated stay within seven epochs of their receiver; the node removal argument becomes exact for routes made from a fallback lookahead word of an older epoch; the winning end of a join honors the losing end's heads with its own labels and still never takes a losing word. Not checked: the RTL, the 4D build case by case, the 3,000-cycle bound, ordered flows, a reset during a join or a hold, and rings of parts.
