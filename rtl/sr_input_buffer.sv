@@ -158,15 +158,18 @@ module sr_input_buffer
   logic                link_up_q;
   logic                link_drop;
   logic [NumPorts-1:0] port_up_q;
+  logic [NumPorts-1:0] port_open_q;  // the local port is always open
 
   // Ports are seen down a cycle late, which keeps the link pins off the request path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q <= 1'b0;
-      port_up_q <= '0;
+      link_up_q   <= 1'b0;
+      port_up_q   <= '0;
+      port_open_q <= '0;
     end else begin
-      link_up_q <= link_up_i;
-      port_up_q <= port_up_i;
+      link_up_q   <= link_up_i;
+      port_up_q   <= port_up_i;
+      port_open_q <= {own_word_i.alive[NumNetPorts-1:0], 1'b1};
     end
   end
 
@@ -349,6 +352,7 @@ module sr_input_buffer
   logic      [VcWidth-1:0] rc_vc_q;
   rc_input_t               rc_input_q;
   sr_route_t [        1:0] next_route;
+  sr_epoch_t [        1:0] next_epoch;  // epoch of the word each route was made from
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,10 +404,14 @@ module sr_input_buffer
     assign word = neighbor_word_i[word_index];
     assign arrive = (port == PortLocal) ? PortLocal : opposite_port(port);
 
+    // The head carries the epoch of the neighbor's labels its next route was made from
+    assign next_epoch[c] = (port == PortLocal || int'(port) > NumNetPorts) ? epoch_i.route :
+        word.epoch;
+
     // The packet arrives at the next router on the candidate's output VC
     assign arrive_vc = vc_of(Cfg.NumDims, rc_input_q.plane, rc_input_q.net, port);
     assign unused_word = ^{
-      word.epoch, word.label, word.stability, word.removal, word.reserved, word.behind, word.toward,
+      word.label, word.stability, word.removal, word.reserved, word.behind, word.toward,
       word.settled
     };
 
@@ -487,6 +495,7 @@ module sr_input_buffer
         .ovc_free_i        (ovc_free_i),
         .ovc_credit_i      (ovc_credit_i),
         .port_up_i         (port_up_q),
+        .port_open_i       (port_open_q),
         .arrive_i          (incoming[v]),
         .arrive_head_i     (stage_q.head),
         .arrive_tail_i     (stage_q.tail),
@@ -502,7 +511,7 @@ module sr_input_buffer
         .decode_ok_o       (decode_ok[v]),
         .next_route_valid_i(rc_valid_q && (rc_vc_q == VcWidth'(v))),
         .next_route_i      (next_route),
-        .next_epoch_i      (epoch_i.route),
+        .next_epoch_i      (next_epoch),
         .unread_i          (unread_q[v]),
         .incoming_i        (incoming[v]),
         .front_tail_i      (front_ctrl[v].tail),

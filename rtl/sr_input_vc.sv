@@ -15,6 +15,7 @@ module sr_input_vc
     input logic            [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
     input logic            [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
     input logic            [NumPorts-1:0]             port_up_i,     // registered copy
+    input logic            [NumPorts-1:0]             port_open_i,   // neighbor alive in the route epoch, registered
 
     // Arrival in stage 2
     input logic       arrive_i,
@@ -36,7 +37,7 @@ module sr_input_vc
     // Next-hop routes, one cycle after decode
     input logic            next_route_valid_i,
     input sr_route_t [1:0] next_route_i,
-    input sr_epoch_t       next_epoch_i,
+    input sr_epoch_t [1:0] next_epoch_i,
 
     // Queue state
     input logic [CountWidth-1:0] unread_i,     // written and not yet read
@@ -101,7 +102,7 @@ module sr_input_vc
   logic                                   cand_q;
   logic       [         1:0][VcWidth-1:0] cand_vc_q;
   sr_route_t  [         1:0]              next_route_q;
-  sr_epoch_t                              next_epoch_q;
+  sr_epoch_t  [         1:0]              next_epoch_q;
   logic       [AgeWidth-1:0]              age_q;
   logic                                   head_read_q;
   logic                                   head_sent_q;  // head seen on the pins with the port up
@@ -131,6 +132,7 @@ module sr_input_vc
   // CANDIDATES WITH PORTS UP
 
   logic     [2**PortWidth-1:0] up;  // indexed by any port number
+  logic     [2**PortWidth-1:0] open;
   logic     [             1:0] next_fail;
   logic     [             1:0] cand_up;
   logic                        hold_first;
@@ -139,7 +141,8 @@ module sr_input_vc
   logic                        reroute_need;
   sr_port_t                    out_port;
 
-  assign up = (2 ** PortWidth)'(port_up_i);
+  assign up   = (2 ** PortWidth)'(port_up_i);
+  assign open = (2 ** PortWidth)'(port_open_i);
 
   // A candidate whose next-hop route fails counts as down, so a head left without one is
   // re-routed. Only labels that moved under a head's route make this happen. In idle, and
@@ -147,11 +150,15 @@ module sr_input_vc
   // they are and a failure is sunk at the next router.
   assign hold_first = first_q && !rerouted_q && (epoch_i.phase != EpochIdle);
 
+  // A neighbor that is dead in the router's own word of the route epoch (removed, or named
+  // by OVERRIDE) is never allocated, whatever route the head brought. Its port still counts
+  // as up for the worms already on it.
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
       next_fail[c] = next_route_q[c].sink && !first_q && !rerouted_q &&
           (epoch_i.phase != EpochIdle);
-      cand_up[c] = cand_valid_q[c] && up[cand_port_q[c]] && cand_known_q[c] && !next_fail[c];
+      cand_up[c] = cand_valid_q[c] && up[cand_port_q[c]] && open[cand_port_q[c]] &&
+          cand_known_q[c] && !next_fail[c];
     end
   end
 
@@ -255,7 +262,7 @@ module sr_input_vc
   assign poison_tail_o = poison_current && (state_q == VcActive) && (unread_i == '0);
   assign out_vc_o      = cand_vc_q[cand];
   assign out_route_o   = next_route_q[cand];
-  assign out_epoch_o   = next_epoch_q;
+  assign out_epoch_o   = next_epoch_q[cand];
   assign age_o         = age_q;
   assign reroute_req_o = (state_q == VcWait) && reroute_need;
   assign info_o        = info_q;
@@ -564,7 +571,7 @@ module sr_input_vc
 
   RequestOnlyUpPorts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      va_req_o.valid |-> up[va_req_o.cand_port[va_req_o.pref]]);
+      va_req_o.valid |-> up[va_req_o.cand_port[va_req_o.pref]] && open[va_req_o.cand_port[va_req_o.pref]]);
 
   PoisonOnlyAfterLinkDrop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !poison_q ##1 poison_q |-> $past(
@@ -626,7 +633,8 @@ module sr_input_vc
 
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      cand_port_down[c] = cand_valid_q[c] && !(up[cand_port_q[c]] && cand_known_q[c]);
+      cand_port_down[c] = cand_valid_q[c] &&
+          !(up[cand_port_q[c]] && open[cand_port_q[c]] && cand_known_q[c]);
     end
   end
 

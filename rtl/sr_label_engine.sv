@@ -651,7 +651,7 @@ module sr_label_engine
   // a worm whose port leaves use.
   logic                          draining;
   logic        [NumNetPorts-1:0] route_final;  // kept word of the route epoch qualifies
-  logic        [NumNetPorts-1:0] rx_current;  // last word is of the route epoch or newer
+  logic        [NumNetPorts-1:0] rx_current;  // last word is far, of the route epoch or newer
   sr_sb_word_t [NumNetPorts-1:0] route_word;
   logic        [NumNetPorts-1:0] look_valid_q;
   sr_sb_word_t [NumNetPorts-1:0] look_word_q;
@@ -671,8 +671,9 @@ module sr_label_engine
     assign route_final[n] = |final_hit;
     assign route_word[n] = final_hit[0] ? bank_word_q[0][n] : bank_word_q[1][n];
 
-    // A route made from an older word would carry a newer epoch than its labels
-    assign rx_current[n] = (rx_word_q[n].epoch == epoch_i.route) || epoch_newer(
+    // A far word is judged before the serial order, which cannot compare it with the route
+    // epoch. Its stable labels are final, and a head routed from them carries its epoch.
+    assign rx_current[n] = rx_far[n] || (rx_word_q[n].epoch == epoch_i.route) || epoch_newer(
         rx_word_q[n].epoch, epoch_i.route
     );
 
@@ -918,13 +919,14 @@ module sr_label_engine
     BehindNotFar :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_behind[n] && (rx_far[n] || rx_newer[n])));
 
-    // A word from the link becomes a lookahead word only when it is not older than the route epoch
+    // A word from the link becomes a lookahead word only when it is far or not older than the
+    // route epoch
     LookaheadNotOlder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         link_up_i[n] && look_valid_q[n] && (look_word_q[n] != $past(
         look_word_q[n]
     )) && $past(
-        link_up_i[n] && !route_final[n]
+        link_up_i[n] && !route_final[n] && !rx_far[n]
     ) |-> !epoch_newer(
         $past(epoch_i.route), look_word_q[n].epoch
     ));

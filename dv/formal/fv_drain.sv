@@ -19,6 +19,7 @@ module fv_drain
     input logic            [NumPorts-1:0][NumVcs-1:0] ovc_free_i,
     input logic            [NumPorts-1:0][NumVcs-1:0] ovc_credit_i,
     input logic            [NumPorts-1:0]             port_up_i,
+    input logic            [NumPorts-1:0]             port_open_i,
 
     input logic       arrive_i,
     input logic       arrive_head_i,
@@ -33,7 +34,7 @@ module fv_drain
     input logic       pref_i,
 
     input sr_route_t [1:0] next_route_i,
-    input sr_epoch_t       next_epoch_i,
+    input sr_epoch_t [1:0] next_epoch_i,
 
     input logic [CountWidth-1:0] unread_i,
     input logic                  incoming_i,
@@ -81,6 +82,7 @@ module fv_drain
       .ovc_free_i        (ovc_free_i),
       .ovc_credit_i      (ovc_credit_i),
       .port_up_i         (port_up_i),
+      .port_open_i       (port_open_i),
       .arrive_i          (arrive_i),
       .arrive_head_i     (arrive_head_i),
       .arrive_tail_i     (arrive_tail_i),
@@ -177,19 +179,22 @@ module fv_drain
   // DRAINING WINDOW
 
   // The window holds while the router drains one epoch. A port that falls is a local
-  // trigger and sends the router back to labeling, so it ends the window too.
+  // trigger and sends the router back to labeling, so it ends the window too. A neighbor
+  // that dies in the route epoch changes the labels, which also ends draining.
   sr_epoch_state_t                epoch_q;
   logic            [NumPorts-1:0] port_up_q;
+  logic            [NumPorts-1:0] port_open_q;
   logic                           window_q;
   logic                           window;
 
   always_ff @(posedge clk_i) begin
-    epoch_q   <= epoch_i;
-    port_up_q <= port_up_i;
+    epoch_q     <= epoch_i;
+    port_up_q   <= port_up_i;
+    port_open_q <= port_open_i;
   end
 
   assign window = rst_ni && window_q && (epoch_i == epoch_q) && (epoch_i.phase == EpochDraining) &&
-      ((port_up_q & ~port_up_i) == '0);
+      ((port_up_q & ~port_up_i) == '0) && ((port_open_q & ~port_open_i) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) window_q <= 1'b0;
