@@ -367,14 +367,14 @@ A word describes the sender in the epoch it advertises. While a router labels a 
 A neighbor that starts an epoch labels it from scratch, so its first words of that epoch can show a node as usable that is unsafe once labeling settles. The route computation therefore reads a neighbor's word only when its labels are final. A word shows stable labels when its stability count equals the diameter. The word given to the route computation for a port, its lookahead word, is the first of these:
 
 - the kept word of the route epoch, when it shows stable labels, or when the router is draining and the word shows a count of at least the diameter minus one,
-- the last word received on the port since the link came up that showed stable labels and had the route epoch or a newer one when it arrived, or that was the port's lookahead word by the rule above,
+- the last word received on the port since the link came up that showed stable labels and, when it arrived, was far (see Joining parts) or had the route epoch or a newer one, or that was the port's lookahead word by the rule above,
 - zero, when the port has neither.
 
 In draining the router's own count has reached the diameter, so its neighbors' labels of the target epoch are final even where their counts are one lower. A neighbor whose labels change clears its count, so its words are not taken again until its count has come back. A lookahead word of an epoch other than the route epoch is used only while no kept word of the route epoch qualifies, for example after a link comes up, when the neighbor advertises only a newer epoch. Routing with its masks is safe because the routes of every epoch are drawn from one superset.
 
-A received word of an epoch older than the route epoch is never taken as a lookahead word. A head routed with it would carry the router's newer route epoch, and the receiver would compare that epoch, not the older one its route was made from, with its own (see Heads and epochs). Across a join this keeps the seam port out of use until the other end advertises stable labels of the route epoch or a newer one.
+A received word of an epoch older than the route epoch is never taken as a lookahead word, so the masks a port is routed with never go back to an earlier epoch. Far is judged first, in every phase. A far word lies eight or more epochs after ``active`` and cannot be ordered against the route epoch by serial arithmetic, so it is taken when it shows stable labels. A head routed from a lookahead word carries that word's epoch (see Heads and epochs), which is always an epoch of the receiver's own, so the receiver compares it with its own epochs whatever the sender's epoch state is.
 
-A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
+A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels of the route epoch, a newer epoch or a far one, or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
 Labeling works in rounds. A round ends in the first cycle in which, on every port whose ``link_up_i`` was high in the cycle before, a word of the target epoch has been received since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one (a live neighbor with no kept word of the target epoch counts as zero), and the diameter. A port is left out of both when its last word is far, or when that word has ``behind`` set and an epoch that the router's target beats (see Joining parts). A router whose every live neighbor is left out ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
@@ -431,6 +431,7 @@ draining      route = target                    new labels are stable and new ro
 - A neighbor word whose epoch is newer than both ``target`` and ``active`` starts that epoch. A word eight or more epochs after ``active`` is never started, and the router handles it as in Joining parts. When the words of several ports are newer in one cycle, the newest epoch is started. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
 - A local trigger while ``target`` is seven epochs ahead of ``active`` starts nothing. It is held until the router runs ``target``, and the router then starts ``target + 1`` in the next cycle. An epoch number is therefore labeled at most once at each router, and the serial comparison always holds between ``active`` and ``target``. The held change still reaches the labels of ``target``, because they follow the link state and ``OVERRIDE`` in every cycle, and neighbors that have already run ``target`` relabel by the next rule. A change of the removal command reaches ``target + 1`` only.
 - An idle router starts ``active + 1`` when a neighbor word of the active epoch differs from the kept word the epoch was run with, in its labels, its removal flag or the last plane's hd bits of ``usable``. A port without a kept word counts as safe, not removed and with both hd bits set. The start is offered like a newer neighbor epoch. It repairs labels run with a far port left out of the rounds (see Joining parts), labels run with a neighbor whose own labels of that epoch changed once a flagged router caught up, and labels that a held trigger changed after the run. Without these, the only such difference is a neighbor's hd bits masked at a link fall, and that neighbor starts the same epoch for its own trigger.
+- The last word received on a port up to cycle ``t`` is judged in cycle ``t + 1`` against the epoch state of that cycle, as newer, far, eight after ``target`` (see Joining parts) or differing from the word the epoch was run with. An epoch that it starts is ``target`` from cycle ``t + 3``, and a word received in ``t + 1`` or later does not change that start. A judgment made in a cycle whose epoch state is the first of a start offers nothing, and the word is judged again in the next cycle. The same cycles hold for the newer word, the far word in idle, the step and the relabel.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
 - Labels are stable when the stability count reaches the mesh diameter. The router then enters draining, unless a port is left out as flagged or has been since the last round ended (see Joining parts). A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
@@ -451,22 +452,22 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as unsafe in every subnetwork while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
 - A router does not enter draining while a port is left out as flagged, nor before a round has ended with every such port counted again. Its count can reach the diameter meanwhile, so its words show stable labels.
 
-The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch or newer (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again, drains and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
+The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch, newer or far (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again, drains and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
 
-The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words, so no new wait arises. The neighbor does not drain while it leaves the flagged router out, so its route epoch stays its active one, which is not newer than the flagged router's target. The heads it sends there therefore never carry an epoch newer than that target, and the flagged router drains or re-routes those that carry an older one. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
+The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words, so no new wait arises. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, which is not newer than its target, and the flagged router drains or re-routes those that carry an older one. The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor still does not drain while it leaves the flagged router out, so its route epoch stays its active one. Node removal and the argument that the flagged router's target stays within seven epochs of the heads it receives rest on this hold. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
 
-A far epoch exactly eight after ``target`` is not newer than the route epoch in draining, which is why such a word starts ``target + 1``. A router whose target is already seven ahead cannot step. When its far neighbor's epoch lies eight after that target, a head that waits for the port ahead of an old-epoch head in its VC holds the run for good, and every neighbor that leaves the router out stays in labeling. This version does not resolve that case.
+A far epoch exactly eight after ``target`` is not newer than ``target``, so such a word starts ``target + 1`` where it can, and the router then labels with its neighbor in the usual way. A router whose target is already seven ahead cannot step. Its far neighbor's stable words are then its lookahead words for that port, so a head waiting for the port is allocated and the old-epoch head behind it reaches the front.
 
 Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling. Until then a packet can be routed into a dead end next to the far neighbor and sunk with a routing-failure record. When a trigger moves the winning part on while the losing part runs a stepping epoch, the losing epoch can become the winning one instead. The far neighbor then starts it and sends words of the losing router's active epoch, and the losing router relabels when they differ from the safe neighbor it ran with (see Epoch phases).
 
-Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning epoch is newer than its own route epoch, and the heads it sends then carry an epoch older than the winning router's ``target``, so they are drained and re-routed there. A head that crosses the seam therefore never carries an epoch newer than the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
+Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is far, of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning part shows stable labels, and the heads it sends carry the winning epoch of the word they were routed from. A head that crosses the seam therefore carries the epoch of the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
 
 The join order is total but not transitive. Three or more parts that meet in a cycle within one join each see the next part as far and the one before as flagged. Every seam router then leaves both seam neighbors out but does not drain while the flagged one is left out, so the routers of the cycle can wait on each other for good. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known hang.
 
 Heads and epochs
 ----------------
 
-Every route a router computes carries ``route`` of its epoch state in the header's ``epoch`` field. The lookahead word the route was made from is of that epoch or a newer one (see Sideband), so a head's epoch is never newer than the receiver's labels that routed it.
+A forwarded head carries in its ``epoch`` field the epoch of the lookahead word its next-hop route was made from (see Sideband). That word describes the receiver, so the field is always one of the receiver's own epochs and is never newer than the labels that routed the head. A route to the local output carries ``route``.
 
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded, or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
@@ -480,7 +481,9 @@ We add these rules for the input ports:
 - A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
 - The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
-- The ``epoch`` written into a forwarded head is ``route`` of the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
+- The ``epoch`` written into a forwarded head is the epoch of the lookahead word of the chosen candidate's port in the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
+- A candidate whose port has its bit clear in the ``alive`` mask of the router's own word of the route epoch counts as down for its head, whatever route the head carries, so no output VC toward a neighbor that is dead in the route epoch (removed, named by ``OVERRIDE``, or behind a dead link) is allocated. The input port sees the mask through a register, one cycle late, as it sees ``port_up``. An output VC already held toward that port keeps its worm.
+- The receiver compares a head's ``epoch`` with its own epochs by serial arithmetic, so the comparison holds while the head arrives fewer than eight epochs after the epoch it carries. A head that is allocated at the sender and waits there unsent while the receiver runs eight more epochs breaks this, and nothing in this version bounds that wait.
 
 A head that waits at the front of its VC while the router is draining is allocated an output VC or re-routed within B = R + G cycles. The count starts in the later of the cycle the router enters draining and the cycle the head starts to wait (after its decode, or after it returns to waiting when its port went down). The two terms are:
 
@@ -560,10 +563,10 @@ The removal is complete in the first cycle ``c`` in which all of these hold:
 
 The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 follows it until the command is cleared, and its rise sets the ``REMOVED`` interrupt status bit. A clear of the command whose access phase falls in ``c`` wins, so neither bit 1 nor ``REMOVED`` is set. The conditions of ``c`` are read from registers, so a neighbor's word counts from the second cycle after it is on ``sideband_i``, and the words of ``c`` are those received up to ``c - 2``.
 
-Completion is exact, except where the node being removed sets ``behind`` while a neighbor leaves it out (see Joining parts), a case this version does not resolve. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
+Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
 
-- A neighbor no longer routes to the node once it runs an epoch started while the command was set. It drains such an epoch only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not drain while it leaves a flagged port out. That word advertises removal. So the node's ``usable`` and ``alive`` bits are clear in every word the neighbor advertises for that epoch or for a later one while the command is set, and no route made from those words names the node. The neighbor runs the epoch only after no input VC holds an unallocated head of an older epoch (see Heads and epochs), so each head routed under older labels was allocated before the run, or re-routed. A head that reaches the neighbor later with an older epoch is re-routed there from the neighbor's own word. Every other head carries a route made from a word of the neighbor of the head's epoch or a newer one (see Heads and epochs), so it does not name the node either.
-- Hence no output VC toward the node is allocated in the cycle of the run or after it. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run, so it shows as a held output VC in every word built after the run. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
+- A neighbor drains an epoch started while the command was set only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not drain while it leaves a flagged port out. That word advertises removal. So the node's ``alive`` bit is clear in the neighbor's own word of the route epoch from the cycle it enters draining, in every later epoch while the command is set, and the input ports see it clear from the next cycle, which is at the latest the cycle of the run.
+- A candidate toward a port whose ``alive`` bit is clear in the own word of the route epoch counts as down (see Heads and epochs), whatever epoch and route the head carries, so no output VC toward the node is allocated in the cycle of the run or after it. A head that waits for it is re-routed from the neighbor's own word, which does not name the node. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run, so it shows as a held output VC in every word built after the run. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
 - ``toward`` clear in the word built in cycle ``t`` means that no flit was on the neighbor's pins toward the node in cycles ``t - LinkLatency - LinkSkew`` to ``t``, and that no output VC toward it is held. Each flit reaches the node's pins within ``LinkLatency`` cycles, so every flit the neighbor sent on the link was at the node's pins by ``t - LinkSkew``, and is inside the node (input register, buffer, a later port or an eject queue) or has left it before the word is received. The empty terms then cover it. The rule needs no bound on sideband latency.
 - The node's own output ports are not in use, so every flit it sent reached the neighbor at least ``LinkSkew`` cycles before ``c``, and a link that falls after ``c`` finds no worm to cut and no tail to report as unconfirmed.
 - A waiting head at the neighbor is not shown in ``toward``. Before the run it cannot count, because the neighbor's words show ``settled`` zero, and after the run it cannot be allocated toward the node. The rule therefore needs no quiet window and no count of queued heads.
