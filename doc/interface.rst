@@ -415,7 +415,7 @@ Epochs, link down and records
 Epoch phases
 ------------
 
-A router is always in one of three phases. The epoch state is carried to every port as ``sr_epoch_state_t``.
+A router is always in one of three phases. The epoch state is carried to every port as ``sr_epoch_state_t``. Its ``flag_wait`` bit is set in labeling while the labels are stable but a flagged port keeps the router from draining (see Joining parts).
 
 ============  ================================  ==================================================================
 phase         epochs                            what happens
@@ -431,7 +431,7 @@ draining      route = target                    new labels are stable and new ro
 - A neighbor word whose epoch is newer than both ``target`` and ``active`` starts that epoch. A word eight or more epochs after ``active`` is never started, and the router handles it as in Joining parts. When the words of several ports are newer in one cycle, the newest epoch is started. Starting an epoch always enters labeling from scratch, clearing the target bank, the round and the stability count.
 - A local trigger while ``target`` is seven epochs ahead of ``active`` starts nothing. It is held until the router runs ``target``, and the router then starts ``target + 1`` in the next cycle. An epoch number is therefore labeled at most once at each router, and the serial comparison always holds between ``active`` and ``target``. The held change still reaches the labels of ``target``, because they follow the link state and ``OVERRIDE`` in every cycle, and neighbors that have already run ``target`` relabel by the next rule. A change of the removal command reaches ``target + 1`` only.
 - An idle router starts ``active + 1`` when a neighbor word of the active epoch differs from the kept word the epoch was run with, in its labels, its removal flag or the last plane's hd bits of ``usable``. A port without a kept word counts as safe, not removed and with both hd bits set. The start is offered like a newer neighbor epoch. It repairs labels run with a far port left out of the rounds (see Joining parts), labels run with a neighbor whose own labels of that epoch changed once a flagged router caught up, and labels that a held trigger changed after the run. Without these, the only such difference is a neighbor's hd bits masked at a link fall, and that neighbor starts the same epoch for its own trigger.
-- The last word received on a port up to cycle ``t`` is judged in cycle ``t + 1`` against the epoch state of that cycle, as newer, far, eight after ``target`` (see Joining parts) or differing from the word the epoch was run with. An epoch that it starts is ``target`` from cycle ``t + 3``, and a word received in ``t + 1`` or later does not change that start. A judgment made in a cycle whose epoch state is the first of a start offers nothing, and the word is judged again in the next cycle. The same cycles hold for the newer word, the far word in idle, the step and the relabel.
+- The last word on ``sideband_i`` of a port up to cycle ``t`` is judged in cycle ``t + 1`` against the epoch state of that cycle, as newer, far, eight after ``target`` (see Joining parts) or differing from the word the epoch was run with. The controller takes the offer in ``t + 2`` only while the offered epoch is newer than its own ``target`` and ``active`` of that cycle, and an epoch that it starts is ``target`` from ``t + 3``. A word on ``sideband_i`` in ``t + 1`` or later does not change that start. A judgment made in the first cycle in which ``target`` shows a start offers nothing, and the word is judged again in the next cycle. The same cycles hold for the newer word, the far word in idle, the step and the relabel, and they agree with Node removal, where a word counts from the second cycle after it is on ``sideband_i``.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
 - Labels are stable when the stability count reaches the mesh diameter. The router then enters draining, unless a port is left out as flagged or has been since the last round ended (see Joining parts). A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
@@ -451,10 +451,11 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - Outside idle a router sets ``behind`` in its words while the last word received on one of its live ports is far.
 - Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as unsafe in every subnetwork while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
 - A router does not enter draining while a port is left out as flagged, nor before a round has ended with every such port counted again. Its count can reach the diameter meanwhile, so its words show stable labels.
+- While its count is at the diameter and only this keeps it from draining, the router waits on the flag, and ``flag_wait`` is set in its epoch state from the next cycle. In a flag wait the router re-routes as a draining one does (see Heads and epochs), from its own word of the route epoch, which is the active one. Its route epoch stays ``active``.
 
 The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch, newer or far (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again, drains and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
 
-The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words, so no new wait arises. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, which is not newer than its target, and the flagged router drains or re-routes those that carry an older one. The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor still does not drain while it leaves the flagged router out, so its route epoch stays its active one. Node removal and the argument that the flagged router's target stays within seven epochs of the heads it receives rest on this hold. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
+The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words. The flagged router's drain can still wait on the neighbor's buffers, when an old-epoch head queues behind a worm that waits for credits from the neighbor. A head at the neighbor that waits for a re-route would then hold both routers, which is why a router in a flag wait re-routes without draining. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, which is not newer than its target, and the flagged router drains or re-routes those that carry an older one. The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor still does not drain while it leaves the flagged router out, so its route epoch stays its active one. Node removal and the argument that the flagged router's target stays within seven epochs of the heads it receives rest on this hold. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
 
 A far epoch exactly eight after ``target`` is not newer than ``target``, so such a word starts ``target + 1`` where it can, and the router then labels with its neighbor in the usual way. A router whose target is already seven ahead cannot step. Its far neighbor's stable words are then its lookahead words for that port, so a head waiting for the port is allocated and the old-epoch head behind it reaches the front.
 
@@ -471,15 +472,15 @@ A forwarded head carries in its ``epoch`` field the epoch of the lookahead word 
 
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded, or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
-- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
-- A port held for its unconfirmed records counts as up here while its link is up, unless the candidate counts as down for its head under Sideband, because its port was not in use when the head's routes were made. A head whose only candidates are on held ports whose links are up is not re-routed. It keeps requesting them, and it can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken. A held port whose link is down counts as down.
+- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle or ``flag_wait`` is set (see Joining parts), and from then on it does not count as an old-epoch head, except after a re-route in a flag wait. It is never dropped for that reason.
+- A port held for its unconfirmed records counts as up here while its link is up, unless the candidate counts as down for its head under Sideband, because its port was not in use when the head's routes were made, or because its neighbor is dead in the route epoch (below). A head whose only candidates are on held ports whose links are up is not re-routed. It keeps requesting them, and it can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken. A held port whose link is down counts as down.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
 
 We add these rules for the input ports:
 
-- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed under a route epoch that is not older than ``target``. A re-route in a flag wait sets it. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
 - A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
-- The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
+- The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once. A router in a flag wait re-routes in labeling, with its active labels, because a neighbor's drain can wait on the head. Such a head carries ``route``, which is older than ``target``, so it still counts as an old-epoch head until it is allocated.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
 - The ``epoch`` written into a forwarded head is the epoch of the lookahead word of the chosen candidate's port in the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
 - A candidate whose port has its bit clear in the ``alive`` mask of the router's own word of the route epoch counts as down for its head, whatever route the head carries, so no output VC toward a neighbor that is dead in the route epoch (removed, named by ``OVERRIDE``, or behind a dead link) is allocated. The input port sees the mask through a register, one cycle late, as it sees ``port_up``. An output VC already held toward that port keeps its worm.
@@ -490,7 +491,7 @@ A head that waits at the front of its VC while the router is draining is allocat
 - R = 12, the longest a re-route request waits for its result. An input port re-routes one head at a time, lowest VC first, and each re-route takes three cycles from the pick to the applied result, so a head waits for at most one re-route of each of the port's other three VCs and then for its own. This holds while each of those VCs asks for one re-route in that time.
 - G, the longest a head can keep a VC request up without a grant. It is set by the output side, that is by how long the output VCs the head can take stay held and by how many heads of its class win them first. The allocator orders the heads by age and round robin, but the time an output VC stays held depends on the network downstream, so G is a condition on the outputs and not a property of the input port.
 
-A waiting head asks for an output VC or for a re-route in every cycle after its first. Its candidates are settled two cycles after its decode. In draining a candidate port can come into use but cannot go down, because a port going down is a local trigger that returns the router to labeling. The head therefore asks for a re-route for at most R - 1 cycles, and then, if a candidate port comes into use, for an output VC for at most G cycles, and the grant or the re-route result comes in the next cycle.
+A waiting head asks for an output VC or for a re-route in every cycle after its first. Its candidates are settled two cycles after its decode. In draining a candidate port can come into use but cannot go down, because a port going down is a local trigger and a neighbor that dies in the route epoch changes the labels, and either returns the router to labeling by the cycle in which the input ports see it. The head therefore asks for a re-route for at most R - 1 cycles, and then, if a candidate port comes into use, for an output VC for at most G cycles, and the grant or the re-route result comes in the next cycle.
 
 B covers the head at the front of its VC only. A head queued behind an earlier packet of its VC also waits for that packet to leave, which depends on the credits of the packet's own output port.
 
