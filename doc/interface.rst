@@ -357,9 +357,9 @@ The ld bits (ld+ and ld-) of the last plane's two subnetworks have one more term
 
 In idle a router advertises its active epoch, its active labels and masks, the diameter as its stability count and its ``settled`` count, with ``behind`` clear. Outside idle it advertises the target epoch, its shadow labels and masks, its stability count and a ``settled`` count of zero, and it sets ``behind`` while the last word received on one of its live ports is far (see Joining parts). The word is built as follows:
 
-- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it, or it is left out of the rounds as flagged (see Joining parts), when it counts as unsafe in every subnetwork.
+- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it, or it is left out of the rounds as flagged (see Joining parts), when it counts as unsafe in every subnetwork. A neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty instead, whatever that word's epoch.
 - ``alive`` bit ``n`` is set when the link is up, ``OVERRIDE`` does not name the neighbor and the neighbor does not advertise removal in that epoch.
-- The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
+- The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. Once the link is up again, the active word has the bits its epoch was run with until the next run. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
 
 A word describes the sender in the epoch it advertises. While a router labels a new epoch it advertises that epoch with its shadow labels and masks, because its neighbors label the same epoch from them. The route computation reads the words of the route epoch (see Epoch phases), so a router keeps each neighbor's last word in two banks, one for the active epoch and one for the target epoch. A word whose epoch is neither is dropped from the banks. The router's own word for the route computation is its word of the route epoch, masked as above.
@@ -415,7 +415,7 @@ Epochs, link down and records
 Epoch phases
 ------------
 
-A router is always in one of three phases. The epoch state is carried to every port as ``sr_epoch_state_t``. Its ``flag_wait`` bit is set in labeling while the labels are stable but a flagged port keeps the router from draining (see Joining parts).
+A router is always in one of three phases. The epoch state is carried to every port as ``sr_epoch_state_t``.
 
 ============  ================================  ==================================================================
 phase         epochs                            what happens
@@ -434,8 +434,8 @@ draining      route = target                    new labels are stable and new ro
 - The last word on ``sideband_i`` of a port up to cycle ``t`` is judged in cycle ``t + 1`` against the epoch state of that cycle, as newer, far, eight after ``target`` (see Joining parts) or differing from the word the epoch was run with. The controller takes the offer in ``t + 2`` only while the offered epoch is newer than its own ``target`` and ``active`` of that cycle, and an epoch that it starts is ``target`` from ``t + 3``. A word on ``sideband_i`` in ``t + 1`` or later does not change that start. A judgment made in the first cycle in which ``target`` shows a start offers nothing, and the word is judged again in the next cycle. The same cycles hold for the newer word, the far word in idle, the step and the relabel, and they agree with Node removal, where a word counts from the second cycle after it is on ``sideband_i``.
 - Triggers and a newer neighbor epoch seen in the same cycle start one epoch: the neighbor's epoch when it is newer than ``target + 1``, and ``target + 1`` otherwise.
 - Epochs are 4-bit counters compared by serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 16`` is 1 to 7.
-- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining, unless a port is left out as flagged or has been since the last round ended (see Joining parts). A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
-- In draining the router runs the target epoch in the cycle after no input VC holds an old-epoch head (below). Running means the active labels take the shadow labels, the target bank of kept words becomes the active bank, ``active`` takes ``target`` and the phase returns to idle. An epoch-change record is pushed and the ``EPOCH`` interrupt status bit is set in the same cycle.
+- Labels are stable when the stability count reaches the mesh diameter. The router then enters draining. A label change seen in draining clears the count, and the router returns to labeling and routes with ``active`` again. It also returns to labeling when a round ends with a count below the diameter, as after a neighbor restarts the target epoch from scratch.
+- In draining the router runs the target epoch in the cycle after no input VC holds an old-epoch head (below) and no port is left out as flagged or has been since the last round ended (see Joining parts). Running means the active labels take the shadow labels, the target bank of kept words becomes the active bank, ``active`` takes ``target`` and the phase returns to idle. An epoch-change record is pushed and the ``EPOCH`` interrupt status bit is set in the same cycle.
 
 Joining parts
 -------------
@@ -450,12 +450,11 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - After that run the far epoch is at most eight epochs after ``active``. At eight it is still far and the router steps once more, and otherwise it is newer and the router starts it. A router of the losing part therefore runs at most two epochs of its own before it starts the winning one.
 - Outside idle a router sets ``behind`` in its words while the last word received on one of its live ports is far.
 - Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as unsafe in every subnetwork while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
-- A router does not enter draining while a port is left out as flagged, nor before a round has ended with every such port counted again. Its count can reach the diameter meanwhile, so its words show stable labels.
-- While its count is at the diameter and only this keeps it from draining, the router waits on the flag, and ``flag_wait`` is set in its epoch state from the next cycle. In a flag wait the router re-routes as a draining one does (see Heads and epochs), from its own word of the route epoch, which is the active one. Its route epoch stays ``active``.
+- A router does not run its target while a port is left out as flagged, nor before a round has ended with every such port counted again. It can reach the diameter and drain meanwhile, so its words show stable labels, and it routes and re-routes with its new labels as any draining router does.
 
-The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch, newer or far (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again, drains and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
+The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch, newer or far (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
 
-The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words. The flagged router's drain can still wait on the neighbor's buffers, when an old-epoch head queues behind a worm that waits for credits from the neighbor. A head at the neighbor that waits for a re-route would then hold both routers, which is why a router in a flag wait re-routes without draining. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, which is not newer than its target, and the flagged router drains or re-routes those that carry an older one. The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor still does not drain while it leaves the flagged router out, so its route epoch stays its active one. Node removal and the argument that the flagged router's target stays within seven epochs of the heads it receives rest on this hold. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
+The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words. The flagged router's drain can still wait on the neighbor's buffers, when an old-epoch head queues behind a worm that waits for credits from the neighbor. A head at the neighbor that waits for a re-route, which labeling defers to draining, would then hold both routers. The neighbor therefore drains while it leaves the flagged router out, and only its run waits. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, which is not newer than its target, and the flagged router drains or re-routes those that carry an older one. The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor does not run while it leaves the flagged router out, so every epoch it runs was labeled with the flagged router's word of that epoch, and Node removal rests on this. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
 
 A far epoch exactly eight after ``target`` is not newer than ``target``, so such a word starts ``target + 1`` where it can, and the router then labels with its neighbor in the usual way. A router whose target is already seven ahead cannot step. Its far neighbor's stable words are then its lookahead words for that port, so a head waiting for the port is allocated and the old-epoch head behind it reaches the front.
 
@@ -463,7 +462,7 @@ Every start is newer than the ``target`` it replaces, so epochs never go backwar
 
 Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is far, of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning part shows stable labels, and the heads it sends carry the winning epoch of the word they were routed from. A head that crosses the seam therefore carries the epoch of the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
 
-The join order is total but not transitive. Three or more parts that meet in a cycle within one join each see the next part as far and the one before as flagged. Every seam router then leaves both seam neighbors out but does not drain while the flagged one is left out, so the routers of the cycle can wait on each other for good. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known hang.
+The join order is total but not transitive. Three or more parts that meet in a cycle within one join each see the next part as far and the one before as flagged. Every seam router then leaves both seam neighbors out but does not run while the flagged one is left out, so the routers of the cycle can wait on each other for good. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known hang.
 
 Heads and epochs
 ----------------
@@ -472,15 +471,15 @@ A forwarded head carries in its ``epoch`` field the epoch of the lookahead word 
 
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded, or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
-- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle or ``flag_wait`` is set (see Joining parts), and from then on it does not count as an old-epoch head, except after a re-route in a flag wait. It is never dropped for that reason.
+- A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
 - A port held for its unconfirmed records counts as up here while its link is up, unless the candidate counts as down for its head under Sideband, because its port was not in use when the head's routes were made, or because its neighbor is dead in the route epoch (below). A head whose only candidates are on held ports whose links are up is not re-routed. It keeps requesting them, and it can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken. A held port whose link is down counts as down.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
 
 We add these rules for the input ports:
 
-- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed under a route epoch that is not older than ``target``. A re-route in a flag wait sets it. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
 - A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
-- The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once. A router in a flag wait re-routes in labeling, with its active labels, because a neighbor's drain can wait on the head. Such a head carries ``route``, which is older than ``target``, so it still counts as an old-epoch head until it is allocated.
+- The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
 - The ``epoch`` written into a forwarded head is the epoch of the lookahead word of the chosen candidate's port in the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
 - A candidate whose port has its bit clear in the ``alive`` mask of the router's own word of the route epoch counts as down for its head, whatever route the head carries, so no output VC toward a neighbor that is dead in the route epoch (removed, named by ``OVERRIDE``, or behind a dead link) is allocated. The input port sees the mask through a register, one cycle late, as it sees ``port_up``. An output VC already held toward that port keeps its worm.
@@ -566,7 +565,7 @@ The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 f
 
 Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
 
-- A neighbor drains an epoch started while the command was set only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not drain while it leaves a flagged port out. That word advertises removal. So the node's ``alive`` bit is clear in the neighbor's own word of the route epoch from the cycle it enters draining, in every later epoch while the command is set, and the input ports see it clear from the next cycle, which is at the latest the cycle of the run.
+- A neighbor runs an epoch started while the command was set only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not run while it leaves a flagged port out or before a round has counted it again. That word advertises removal. A neighbor that leaves the node out as far or flagged counts it as faulty once the node's last word advertises removal, which every word of the node does from its completion on. So the node's ``alive`` bit is clear in the neighbor's own word of the route epoch from before the run, and in every later epoch while the command is set. A kept word that advertises removal changes the labels, so the count is rebuilt in rounds after it, and the input ports, which see the mask a cycle late, see it clear by the cycle of the run.
 - A candidate toward a port whose ``alive`` bit is clear in the own word of the route epoch counts as down (see Heads and epochs), whatever epoch and route the head carries, so no output VC toward the node is allocated in the cycle of the run or after it. A head that waits for it is re-routed from the neighbor's own word, which does not name the node. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run, so it shows as a held output VC in every word built after the run. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
 - ``toward`` clear in the word built in cycle ``t`` means that no flit was on the neighbor's pins toward the node in cycles ``t - LinkLatency - LinkSkew`` to ``t``, and that no output VC toward it is held. Each flit reaches the node's pins within ``LinkLatency`` cycles, so every flit the neighbor sent on the link was at the node's pins by ``t - LinkSkew``, and is inside the node (input register, buffer, a later port or an eject queue) or has left it before the word is received. The empty terms then cover it. The rule needs no bound on sideband latency.
 - The node's own output ports are not in use, so every flit it sent reached the neighbor at least ``LinkSkew`` cycles before ``c``, and a link that falls after ``c`` finds no worm to cut and no tail to report as unconfirmed.
