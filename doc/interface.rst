@@ -358,7 +358,7 @@ The ld bits (ld+ and ld-) of the last plane's two subnetworks have one more term
 In idle a router advertises its active epoch, its active labels and masks, the diameter as its stability count and its ``settled`` count, with ``behind`` clear. Outside idle it advertises the target epoch, its shadow labels and masks, its stability count and a ``settled`` count of zero, and it sets ``behind`` while the last word received on one of its live ports is far (see Joining parts). The word is built as follows:
 
 - A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it, or it is left out of the rounds as flagged (see Joining parts), when it counts as unsafe in every subnetwork. A neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty instead, whatever that word's epoch.
-- ``alive`` bit ``n`` is set when the link is up, ``OVERRIDE`` does not name the neighbor and the neighbor does not advertise removal in that epoch.
+- ``alive`` bit ``n`` is set when the neighbor does not count as faulty: the link is up, ``OVERRIDE`` does not name it, it does not advertise removal in that epoch, and it is not left out of the rounds with a last word that advertises removal (below).
 - The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. Once the link is up again, the active word has the bits its epoch was run with until the next run. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
 

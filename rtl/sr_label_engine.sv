@@ -26,6 +26,7 @@ module sr_label_engine
     output logic newer_valid_o,  // a neighbor advertises a newer epoch
     output sr_epoch_t newer_epoch_o,
     output logic stable_o,  // labels of epoch_i.target are stable
+    output logic run_hold_o,  // a flagged neighbor is left out, or was since the last round ended
     output logic [StabilityWidth-1:0] settled_o,
     output logic peers_clear_o,  // every live neighbor runs the active epoch, nothing toward us
 
@@ -391,8 +392,11 @@ module sr_label_engine
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_bad
     assign target_word[n] = bank_word_q[target_bank][n];
     assign target_valid[n] = bank_valid_q[target_bank][n];
+    // A far or flagged neighbor being removed counts as faulty without a kept word, so a
+    // router that leaves it out never runs an epoch that routes into it
     assign faulty[n] = exists_q[n] &&
-        (!link_up_q[n] || override_i[n] || (target_valid[n] && target_word[n].removal));
+        (!link_up_q[n] || override_i[n] || (target_valid[n] && target_word[n].removal) ||
+         (!target_valid[n] && (rx_far[n] || rx_behind[n]) && rx_word_q[n].removal));
 
     // A flagged neighbor left out of the rounds counts as unsafe until its word of the target
     // is kept, so the labels shown meanwhile only lose hops once it catches up
@@ -526,8 +530,8 @@ module sr_label_engine
     end
   end
 
-  // No draining while a flagged neighbor is left out, or before a round has counted it again.
-  // The route epoch then stays at active, so no lookahead word toward it is older.
+  // No run while a flagged neighbor is left out, or before a round has counted it again, so
+  // every epoch is run with the words of every live neighbor that is not far
   logic behind_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,8 +539,8 @@ module sr_label_engine
     else behind_seen_q <= (|rx_behind) || (behind_seen_q && !round_done && labeling);
   end
 
-  assign stable_o = labeling && !start_i && (count_q == diameter_q) && !behind_seen_q &&
-      !(|rx_behind);
+  assign stable_o   = labeling && !start_i && (count_q == diameter_q);
+  assign run_hold_o = behind_seen_q || (|rx_behind);
 
   // ACTIVE LABELS
 
@@ -949,14 +953,9 @@ module sr_label_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (|word_differs) && !start_i ##1 !start_i |=> ##1 count_q == '0);
 
-  // A router never drains with a flagged neighbor left out, so from the cycle after it routes
-  // with active and the lookahead words toward that neighbor age no further
-  BehindHoldsDrain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|rx_behind) |-> !stable_o);
-
-  BehindRoutesActive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|rx_behind) && behind_seen_q |-> epoch_i.route == epoch_i.active);
+  // A router never runs an epoch with a flagged neighbor left out
+  BehindHoldsRun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_i |-> !$past(run_hold_o));
 
   RouteWordEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_word_o.epoch == epoch_i.route);

@@ -19,6 +19,7 @@ module sr_reconfig
     input  logic                                      newer_valid_i,
     input  sr_epoch_t                                 newer_epoch_i,
     input  logic                                      stable_i,
+    input  logic                                      run_hold_i,  // a flagged neighbor is left out
     input  logic            [StabilityWidth-1:0]      settled_i,
     input  logic                                      peers_clear_i,
     input  logic            [    MaxSubnets-1:0][1:0] label_i,
@@ -191,7 +192,7 @@ module sr_reconfig
         EpochDraining: begin
           if (!stable_i) begin
             phase_d = EpochLabeling;
-          end else if (drain_clear) begin
+          end else if (drain_clear && !run_hold_i) begin
             phase_d  = EpochIdle;
             active_d = target_q;
             joined_d = 1'b1;
@@ -562,7 +563,8 @@ module sr_reconfig
 
   DrainRunsNextCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      phase_q == EpochDraining && drain_clear && stable_i && !newer_valid_i && !local_trigger |=>
+      phase_q == EpochDraining && drain_clear && stable_i && !run_hold_i && !newer_valid_i &&
+      !local_trigger |=>
       phase_q == EpochIdle && run_q && active_q == $past(
       target_q
   ));

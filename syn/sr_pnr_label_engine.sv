@@ -25,6 +25,7 @@ module sr_pnr_label_engine
     output logic                                 newer_valid_o,
     output sr_epoch_t                            newer_epoch_o,
     output logic                                 stable_o,
+    output logic                                 run_hold_o,
     output logic            [StabilityWidth-1:0] settled_o,
     output logic                                 peers_clear_o,
 
@@ -53,6 +54,7 @@ module sr_pnr_label_engine
       .newer_valid_o  (newer_valid_o),
       .newer_epoch_o  (newer_epoch_o),
       .stable_o       (stable_o),
+      .run_hold_o     (run_hold_o),
       .settled_o      (settled_o),
       .peers_clear_o  (peers_clear_o),
       .own_word_o     (own_word_o),

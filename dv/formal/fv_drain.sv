@@ -179,8 +179,9 @@ module fv_drain
   // DRAINING WINDOW
 
   // The window holds while the router drains one epoch. A port that falls is a local
-  // trigger and sends the router back to labeling, so it ends the window too. A neighbor
-  // that dies in the route epoch changes the labels, which also ends draining.
+  // trigger and sends the router back to labeling, so it ends the window too. The mask of
+  // neighbors alive in the route epoch comes from the target's own word, which a draining
+  // router keeps until a label change sends it back to labeling, so a change ends it too.
   sr_epoch_state_t                epoch_q;
   logic            [NumPorts-1:0] port_up_q;
   logic            [NumPorts-1:0] port_open_q;
@@ -194,7 +195,7 @@ module fv_drain
   end
 
   assign window = rst_ni && window_q && (epoch_i == epoch_q) && (epoch_i.phase == EpochDraining) &&
-      ((port_up_q & ~port_up_i) == '0) && ((port_open_q & ~port_open_i) == '0);
+      ((port_up_q & ~port_up_i) == '0) && (port_open_q == port_open_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) window_q <= 1'b0;

@@ -14,6 +14,7 @@ module fv_reconfig
     input logic                                       newer_valid_i,
     input sr_epoch_t                                  newer_epoch_i,
     input logic                                       stable_i,
+    input logic                                       run_hold_i,
     input logic           [StabilityWidth-1:0]        settled_i,
     input logic                                       peers_clear_i,
     input logic           [MaxSubnets-1:0][1:0]       label_i,
@@ -49,6 +50,7 @@ module fv_reconfig
       .newer_valid_i     (newer_valid_i),
       .newer_epoch_i     (newer_epoch_i),
       .stable_i          (stable_i),
+      .run_hold_i        (run_hold_i),
       .settled_i         (settled_i),
       .peers_clear_i     (peers_clear_i),
       .label_i           (label_i),
@@ -99,19 +101,20 @@ module fv_reconfig
   // PROPERTIES
 
   sr_epoch_state_t epoch_q;
-  logic            drain_run_q;  // drained, stable and with no new trigger in the last cycle
+  logic            drain_run_q;  // drained, stable, not held and with no new trigger in the last cycle
 
   // A trigger in the cycle before can still reach the controller through its own input
   // registers, so the run is only owed when the inputs were quiet for two cycles.
   always_ff @(posedge clk_i) begin
     epoch_q     <= epoch;
     drain_run_q <= rst_ni && (epoch.phase == EpochDraining) && (drain_i == '0) && stable_i &&
-        !newer_valid_i && (link_up_i == link_up_q) && (link_up_q == link_up_qq) &&
+        !run_hold_i && !newer_valid_i && (link_up_i == link_up_q) && (link_up_q == link_up_qq) &&
         (cmd_i.fault_override == cmd_q.fault_override) && (cmd_i.removal == cmd_q.removal) &&
         !cmd_i.override_write;
   end
 
-  // Drain progress: a drained router with stable labels runs the target epoch in one cycle
+  // Drain progress: a drained router with stable labels and no flagged neighbor left out runs
+  // the target epoch in one cycle
   DrainRunsNextCycle :
   assert property (@(posedge clk_i) !rst_ni || !drain_run_q ||
       ((epoch.phase == EpochIdle) && (epoch.active == epoch_q.target)));
