@@ -503,13 +503,13 @@ A router held seven epochs ahead of its active one could stay in draining for go
    * - B1
      - A router A leaves its flagged neighbor R out and runs the newer epoch, still routing into R from R's older lookahead word but tagging the heads with its own route epoch. R honors such a head after its own run, so a removed node next to R can take a packet after completion, and a head can be routed into a dead end.
      - serious
-     - A router does not enter draining while it leaves a flagged neighbor out, or before a round has counted it again, so its route epoch stays at ``active`` and no head it sends carries an epoch newer than the word its route was made from (Joining parts).
-     - Assertions ``BehindHoldsDrain`` and ``BehindRoutesActive``. ``label_3d_far_neighbor_drain``, ``label_4d_far_neighbor_drain``.
+     - A forwarded head carries the epoch of the lookahead word its route was made from, a candidate toward a neighbor dead in the route epoch counts as down, and a router does not run while it leaves a flagged neighbor out, or before a round has counted it again (rows E1 and G of the review below). The first form of this fix held the drain instead, which row E1 shows can hang.
+     - Assertion ``BehindHoldsRun``. ``label_3d_far_neighbor_drain``, ``label_4d_far_neighbor_drain``.
    * - B2
      - Parts exactly eight epochs apart join with traffic across the seam. The losing seam router's target is then eight before the winning epoch, so the winning words are never newer than its route epoch and never become lookahead words. A head for the seam port ahead of an old-epoch head holds its run for good.
      - serious
-     - Outside idle a far word exactly eight epochs after ``target`` starts ``target + 1`` (the step of Joining parts). Open where ``target`` is already seven after ``active``, which cannot step (README known issues).
-     - ``label_3d_join_8_drain``, ``label_4d_join_8_drain``, the message model's join run with the seam router's drain held. ``link_flap_burst_3d`` (marked ``epoch_hang``) reaches the open form.
+     - Outside idle a far word exactly eight epochs after ``target`` starts ``target + 1`` (the step of Joining parts). Where ``target`` is already seven after ``active`` and cannot step, the far neighbor's stable words are lookahead words (review below).
+     - ``label_3d_join_8_drain``, ``label_4d_join_8_drain``, the message model's join run with the seam router's drain held. ``seven_ahead_far_3d`` and ``seven_ahead_far_4d`` for the router that cannot step.
    * - B3
      - Every neighbor that leaves a flagged router out counts it as safe. With three faulty nodes around it, packets are routed through it into a dead end and sunk until it runs and the neighbors relabel, which can take as long as its drain is held.
      - minor
@@ -531,7 +531,7 @@ The reviewer also found sound: the flag needs an eight-epoch spread, so a single
 Review of the step and the drain hold
 =====================================
 
-The step of row B2 and the drain hold of row B1 were written after the review above started, so they were given, after their RTL was written and before merge, to a second reviewer with no part in them. The reviewer read the documents and the label bench, worked every case by hand and read neither the RTL nor ran a model. All three rows are open.
+The step of row B2 and the drain hold of row B1 were written after the review above started, so they were given, after their RTL was written and before merge, to a second reviewer with no part in them. The reviewer read the documents and the label bench, worked every case by hand and read neither the RTL nor ran a model.
 
 .. list-table::
    :header-rows: 1
@@ -545,8 +545,8 @@ The step of row B2 and the drain hold of row B1 were written after the review ab
    * - C1
      - A seam router whose only live neighbor is far runs the epoch it labeled, and in its first idle cycles two newer neighbor epochs pass on that port. The specification does not state from which cycle a received word counts for a start, for far and for the step, so the epoch it must start next is not defined, and ``label_3d_all_far`` expects the later word.
      - minor
-     - Open. Epoch phases should state the cycle from which a received word counts, and the bench should compare with the word of that cycle.
-     - ``label_3d_all_far`` (marked ``far_start``).
+     - Epoch phases states from which cycle a word on ``sideband_i`` counts for a start, far, the step and the relabel, and the bench compares with the word of that cycle.
+     - ``label_3d_all_far``.
    * - C2
      - In a join nine epochs apart each end's first word after the rise is its idle word from before its own trigger, so the step also makes the winning end step, and the losing part can take the winning part's idle word and label it seven ahead, which is the precondition of the open form of B2. The two ends do not step each other without end.
      - minor
@@ -555,15 +555,15 @@ The step of row B2 and the drain hold of row B1 were written after the review ab
    * - C3
      - The node being removed is itself flagged, held seven ahead. Its neighbor A leaves it out, does not drain, and still shows stable labels with the node alive. A router M one hop further runs the newer epoch from those words and routes a packet for the node into A with that epoch. The node later runs and completes, A runs the same epoch, and the packet, decoded at A with a current epoch, is not re-routed and enters the node after completion.
      - serious
-     - Open. A router that showed stable labels with a flagged port left out could start ``target + 1`` when those labels change, so that heads carrying the old target are re-routed.
-     - None yet (README known issues).
+     - A candidate whose neighbor is dead in the router's own word of the route epoch counts as down, whatever the head carries, and a far or flagged neighbor being removed counts as faulty (rows D1 and E2 below).
+     - ``removal_flagged_3d``, ``removal_flagged_4d``.
 
 The reviewer also found sound: the step keeps ``target`` within seven of ``active`` and never makes two ends step each other back; no new permanent drain hold except in the ring of parts (K1) and the open form of B2; a flagged neighbor counted as unsafe is not disabled, since ``alive`` stays set. Not checked: the RTL, the 4D build, any model run, joins over several links, a reset during a join, and ``settled`` and the epoch-change indication under the hold.
 
 Review of the head epoch tag and far lookahead words
 ====================================================
 
-A router whose target is seven epochs ahead cannot step, and its drain can wait on a head whose only port leads to a neighbor that labels an epoch exactly eight after that target (Joining parts). We proposed two rules to break that wait. First, a forwarded head carries the epoch of the lookahead word its route was made from, not ``route``. Second, a stable far word becomes a lookahead word. One reviewer with no part in the proposal read the specification and the earlier rows, worked the cases by hand, and read neither RTL nor model. The change is not in this version. The message model of the proposal (a copy of ``sr_epoch_messages`` with both rules and a run with the rest of the mesh six epochs after the held router's target) passed with 73,264 states, and without the far word the new run failed at its 200-cycle bound. With the far word but without the tag, a held head reached its receiver eight epochs before that receiver's target.
+A router whose target is seven epochs ahead cannot step, and its drain can wait on a head whose only port leads to a neighbor that labels an epoch exactly eight after that target (Joining parts). We proposed two rules to break that wait. First, a forwarded head carries the epoch of the lookahead word its route was made from, not ``route``. Second, a stable far word becomes a lookahead word. One reviewer with no part in the proposal read the specification and the earlier rows, worked the cases by hand, and read neither RTL nor model. The message model of the proposal (a copy of ``sr_epoch_messages`` with both rules and a run with the rest of the mesh six epochs after the held router's target) passed with 73,264 states, and without the far word the new run failed at its 200-cycle bound. With the far word but without the tag, a held head reached its receiver eight epochs before that receiver's target.
 
 .. list-table::
    :header-rows: 1
@@ -577,22 +577,104 @@ A router whose target is seven epochs ahead cannot step, and its drain can wait 
    * - D1
      - The tag does not close C3. A neighbor that leaves a flagged node being removed out shows stable labels with the node alive, a router one hop further routes a packet for the node with that epoch, and once the node catches up the neighbor relabels and runs the same epoch with the node faulty. The head's epoch is not older than ``active``, so it is honored and enters the node after completion.
      - serious
-     - Open. Candidate: a candidate whose port has its bit clear in the router's own ``alive`` mask of the route epoch counts as down for the head, so the head is re-routed from the router's own word. Needs its own review.
-     - None yet. A mesh test of a flagged node being removed with traffic for it from two hops away.
+     - A candidate whose port has its bit clear in the router's own ``alive`` mask of the route epoch counts as down for the head, so the head is re-routed from the router's own word (Heads and epochs). Reviewed below.
+     - ``removal_flagged_3d``, ``removal_flagged_4d``, ``ip3d_x_dead_neighbor_seed1`` and the other ``dead_neighbor`` input-port tests.
    * - D2
      - A head tagged from a far word is allocated and waits unsent while its receiver's eject is held. Its sender runs on, the far router counts it again and runs eight more epochs, and the head then arrives exactly eight epochs before the receiver's ``active``, which serial arithmetic cannot order. Under the present rule the same head would be sixteen behind and look current, so the gap exists today.
      - minor
-     - Open. The specification should state the limit, or release and re-route a head that holds an output VC unsent while its router runs seven epochs.
-     - None yet.
+     - The specification states the limit (Heads and epochs), and the README lists it.
+     - None.
    * - D3
      - In labeling a far word can also be older than the route epoch by serial arithmetic (active 0, target 2, word 9), so "older words are never taken" and "far words are taken" disagree.
      - minor
-     - State that far is judged first, in every phase outside idle.
-     - Label bench: a stable far word arriving in labeling and in draining.
+     - Far is judged first, in every phase (Sideband).
+     - Label bench: a stable far word arriving in labeling and in draining becomes the lookahead word.
    * - D4
      - Several sentences of Sideband, Joining parts and Heads and epochs assume that a head carries its sender's route epoch, and the reason given for never taking older words no longer holds.
      - minor
-     - Rewrite them with the change, and state that the drain hold of B1 stays, because node removal and the wrap argument rest on it.
+     - Rewritten with the change. The hold of B1 stays as a hold of the run (row E1 below).
      - None.
 
 The reviewer also found sound: the hang of Joining parts resolves under both rules with the far neighbor on any port, with several far neighbors, and with the far link falling and rising again; heads not yet allocated stay within seven epochs of their receiver; the node removal argument becomes exact for routes made from a fallback lookahead word of an older epoch; the winning end of a join honors the losing end's heads with its own labels and still never takes a losing word. Not checked: the RTL, the 4D build case by case, the 3,000-cycle bound, ordered flows, a reset during a join or a hold, and rings of parts.
+
+Review of the dead-neighbor rule, the word timing and the run hold
+==================================================================
+
+Building the tag and the far lookahead word of the last review left three open points: removal of a flagged node (C3, D1), the cycle from which a received word counts (C1), and a burst of link falls in ``link_flap_burst_3d`` after which a group of routers stayed in draining seven epochs ahead. We wrote a candidate rule for removal (a candidate whose neighbor is dead in the router's own word of the route epoch counts as down) and the timing sentence, and then, for the burst, first a flag wait and then a run hold. Each change went to one reviewer with no part in it, who read the requirements, the plan, the specification and the earlier rows, worked cases by hand, and read neither RTL nor tests. Rows E are the first round, F the flag wait, which was not adopted, and G the run hold. A simulation of the burst with the debug state of every input VC showed the cycle of row E1: routers at active 0 and target 7 in draining, held by old-epoch heads queued behind worms without credits, and their neighbors at 7 and 14 in labeling, leaving them out as flagged, with heads that waited for a re-route that labeling defers to draining.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - A router that leaves a flagged neighbor out did not drain, so a head there whose candidates were all down (a port not in use at decode, a failing next hop, an epoch older than ``active``) waited for a re-route. Behind it, worms from the flagged router kept their output VCs, and the flagged router's old-epoch head never reached the front.
+     - serious
+     - The router drains while it leaves a flagged neighbor out and only its run waits for the neighbor to be counted again (Joining parts).
+     - ``link_flap_burst_3d`` runs every router in the newest epoch within the bound. ``far_epoch_drain_3d``, ``far_epoch_drain_4d``.
+   * - E2
+     - A node completes its removal in its part, then a link to another part far behind rises. The far router counts the node as safe and alive, runs its epoch and routes into the node.
+     - serious
+     - A neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty (Sideband).
+     - None. No test joins a part to a removed node.
+   * - E3
+     - The held-port exception of Heads and epochs did not name the dead-neighbor rule, and the drain bound said a candidate cannot go down in draining.
+     - minor
+     - Both sentences name the rule.
+     - ``fv_drain`` ends its window when the mask of alive neighbors changes.
+   * - E4
+     - The timing sentence did not say whether the cycle between a decision and the new target can start the same epoch again.
+     - minor
+     - The sentence is stated at the pins, and the controller takes an offer only while it is newer than its own target and active.
+     - ``label_3d_all_far``.
+   * - E5
+     - The protocol model did not cover the changed rules.
+     - minor
+     - See Protocol model in the specification.
+     - ``make model``.
+   * - F1
+     - A flag-wait re-route from the active labels sinks a packet that the target labels deliver.
+     - serious
+     - Not adopted. The run hold re-routes in draining, from the target labels.
+     - None.
+   * - F2
+     - A re-route in flight when the flag wait ends leaves a head routed under the active labels that the drain does not count.
+     - serious
+     - Not adopted, as F1. Row G6 keeps the part that remains.
+     - None.
+   * - G1
+     - Two parts join over two links. A packet for the losing seam router waits at the winning end for a port that never comes into use, and the worms behind it hold the losing router's drain. This held under the drain hold too.
+     - serious
+     - Open. Candidate: allow a hop to a neighbor that is the packet's destination on a port with no lookahead word, once any word has been received there.
+     - None (README known issues).
+   * - G2
+     - A head whose only port is not in use is re-routed again and again in draining, lowest VC first, and can keep the port's other VCs from their re-routes.
+     - minor
+     - Open.
+     - None.
+   * - G3
+     - The lookahead word of a flagged port stays as it was while the neighbor drains, so a head can be routed from stale labels toward a node that became unsafe and sunk one hop further.
+     - minor
+     - Open.
+     - None.
+   * - G5
+     - The idle relabel compares a far port with a safe, not removed neighbor, so a far node being removed causes one extra epoch, and a removal command cleared around the run can leave the node dead until the next trigger.
+     - minor
+     - Open.
+     - None.
+   * - G6
+     - The specification does not say from which cycle a re-route takes its epoch.
+     - minor
+     - Open.
+     - None.
+   * - G7
+     - Nodes inside a group of flagged routers can be unreachable for the neighbors, which now drain and re-route, so their packets are sunk.
+     - minor
+     - Open (README known issues).
+     - None.
+
+Row G4 (the ``alive`` sentence of Sideband) and G8 (sentences and assertions still naming the drain hold) were fixed in the text. The reviewers also found sound: the dead-neighbor rule closes the removal of a flagged node (C3, D1) and the fallback lookahead word, never re-routes a head back onto the dead port and cuts no worm; with the run hold the two reasons of row B1 are answered by the tag and the dead-neighbor rule; the far removed neighbor does not relabel without end. Not checked: the RTL, the 4D build case by case, the 3,000-cycle bound in numbers, ordered flows, a reset during a join, and rings of parts.
