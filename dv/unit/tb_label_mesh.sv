@@ -20,6 +20,9 @@ module tb_label_mesh
   localparam int Depth = Cfg.RecordDepth;
   localparam int MaxSkew = 12;
   localparam longint RunBound = 3000;  // requirement: new epoch run within 3,000 cycles of a link change
+  // The specification gives no latency from a received word to its use as a lookahead word, so
+  // the bench allows this many cycles after the cycle the word is judged in
+  localparam int FarTakeCycles = 3;
   localparam int unsigned Sizes[MaxDims] = '{SizeX, SizeY, SizeZ, SizeW};
 
   function automatic sr_coords_t node_coords(int unsigned id);
@@ -283,6 +286,13 @@ module tb_label_mesh
 
     bit          merging;        // two parts of the mesh are joining, claims are not kept
     sr_sb_word_t look_prev[NumNodes][NumNetPorts];  // lookahead word in the last cycle
+    sr_sb_word_t far_wait_word[NumNodes][NumNetPorts];   // stable far word received on a port out of use
+    longint      far_wait_at[NumNodes][NumNetPorts];
+    sr_epoch_state_t far_wait_state[NumNodes][NumNetPorts];
+    longint      far_taken_at[NumNodes][NumNetPorts];    // last cycle such a word came into use
+    sr_epoch_state_t far_taken_state[NumNodes][NumNetPorts];
+    int unsigned far_taken_labeling;
+    int unsigned far_taken_draining;
     int unsigned restart_node;   // router whose target is seven ahead
     int unsigned restart_watch;  // its neighbor, draining meanwhile
 
@@ -843,17 +853,20 @@ module tb_label_mesh
                              kept_word[n][p-1].stability, word_text(kept_word[n][p-1])));
       end
 
-      // A new lookahead word is never older than the route epoch it is taken under
+      // A new lookahead word is far or not older than the route epoch it is taken under
       for (int unsigned p = 1; p <= NumNetPorts; p++) begin
         sr_sb_word_t look;
         look = kept_word[n][p-1];
         if (port_up[n][p] && look != look_prev[n][p-1])
-          check_soft(look.epoch == now.route || ref_epoch_newer(look.epoch, now.route) || look.epoch == was.route ||
-                     ref_epoch_newer(look.epoch, was.route), "lookahead older than route",
-                     $sformatf("%s: port %0d took a lookahead word of epoch %0d while routing epoch %0d", node_text(n), p,
-                               look.epoch, now.route));
+          check_soft(far_word(look.epoch, now) || far_word(look.epoch, was) || look.epoch == now.route ||
+                     ref_epoch_newer(look.epoch, now.route) || look.epoch == was.route || ref_epoch_newer(look.epoch, was.route),
+                     "lookahead older than route",
+                     $sformatf("%s: port %0d took a lookahead word of epoch %0d while routing epoch %0d (active %0d target %0d)",
+                               node_text(n), p, look.epoch, now.route, now.active, now.target));
         look_prev[n][p-1] = look;
       end
+
+      check_far_lookahead(n);
 
       check_words(n);
       check_removal(n);
@@ -881,6 +894,71 @@ module tb_label_mesh
         check_soft(ran[m] && gen_of(epoch_state[m].active) >= g, "indication fell before spread",
                    $sformatf("%s: epoch_change_o fell while %s runs epoch %0d, not yet %0d", node_text(n), node_text(m),
                              epoch_state[m].active, epoch_state[n].active));
+      end
+    endtask
+
+    // A stable far word received in labeling or draining on a port out of use must bring the
+    // port into use as its lookahead word
+    task check_far_lookahead(int unsigned n);
+      sr_epoch_state_t now;
+      now = epoch_state[n];
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        sr_sb_word_t look;
+        if (!has_port(n, p)) continue;
+        if (!end_up[n][p-1]) begin
+          far_wait_at[n][p-1] = -1;
+          continue;
+        end
+        look = kept_word[n][p-1];
+
+        // Word waiting since an earlier cycle
+        if (far_wait_at[n][p-1] >= 0) begin
+          sr_sb_word_t w;
+          w = far_wait_word[n][p-1];
+          if (port_up[n][p] && look == w) begin
+            string phase;
+            phase = far_wait_state[n][p-1].phase == EpochLabeling ? "labeling" : "draining";
+            if (far_wait_state[n][p-1].phase == EpochLabeling) far_taken_labeling++;
+            else far_taken_draining++;
+            far_taken_at[n][p-1] = cycle;
+            far_taken_state[n][p-1] = far_wait_state[n][p-1];
+            $display("%s: %s port %0d in use at cycle %0d with the stable far word of epoch %0d received at cycle %0d %s",
+                     test_name, node_text(n), p, cycle, w.epoch, far_wait_at[n][p-1],
+                     $sformatf("while %s (active %0d target %0d)", phase, far_wait_state[n][p-1].active,
+                               far_wait_state[n][p-1].target));
+            far_wait_at[n][p-1] = -1;
+          end else if (port_up[n][p] && look.epoch == now.route) begin
+            // The kept word of the route epoch comes first
+            far_wait_at[n][p-1] = -1;
+          end else if (port_up[n][p]) begin
+            check_soft(0, "far lookahead", $sformatf("%s: port %0d came into use with %s, not the stable far word %s received at cycle %0d",
+                                                     node_text(n), p, word_text(look), word_text(w), far_wait_at[n][p-1]));
+            far_wait_at[n][p-1] = -1;
+          end else if (far_wait_at[n][p-1] == cycle - 1 && (now.phase == EpochIdle || !far_word(w.epoch, now))) begin
+            // Far in the cycle of arrival only, so the cycle it is judged in is not known
+            far_wait_at[n][p-1] = -1;
+          end else if (cycle - far_wait_at[n][p-1] > 1 + FarTakeCycles) begin
+            check_soft(0, "far lookahead",
+                       $sformatf("%s: port %0d not in use %0d cycles after the stable far word %s arrived %s", node_text(n), p,
+                                 cycle - far_wait_at[n][p-1], word_text(w),
+                                 $sformatf("while routing epoch %0d (active %0d target %0d)", far_wait_state[n][p-1].route,
+                                           far_wait_state[n][p-1].active, far_wait_state[n][p-1].target)));
+            far_wait_at[n][p-1] = -1;
+          end
+        end
+
+        // Word received in this cycle
+        if (sb_in[n][p-1].valid && int'(sb_in[n][p-1].word.stability) == int'(diameter_value)) begin
+          sr_sb_word_t w;
+          w = sb_in[n][p-1].word;
+          if (far_wait_at[n][p-1] >= 0 && w == far_wait_word[n][p-1]) continue;
+          far_wait_at[n][p-1] = -1;
+          if (now.phase != EpochIdle && far_word(w.epoch, now) && !port_up[n][p]) begin
+            far_wait_word[n][p-1] = w;
+            far_wait_at[n][p-1] = cycle;
+            far_wait_state[n][p-1] = now;
+          end
+        end
       end
     endtask
 
@@ -1756,6 +1834,132 @@ module tb_label_mesh
       merging = 0;
     endtask
 
+    // Steps until every router but the held one, and its live neighbors when asked, is idle in the epoch
+    task wait_rest_idle(int unsigned r, bit skip_neighbors, sr_epoch_t epoch);
+      int unsigned guard;
+      guard = 0;
+      forever begin
+        bit done;
+        step();
+        guard++;
+        done = pending.size() == 0;
+        for (int unsigned n = 0; n < NumNodes; n++) begin
+          bit neighbor;
+          neighbor = 0;
+          for (int unsigned p = 1; p <= NumNetPorts; p++)
+            if (has_port(r, p) && end_up[r][p-1] && far_node(r, p) == n) neighbor = 1;
+          if (n == r || (skip_neighbors && neighbor)) continue;
+          if (!(epoch_state[n].phase == EpochIdle && epoch_state[n].active == epoch)) done = 0;
+        end
+        if (done) return;
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("the routers around %s never ran epoch %0d", node_text(r), epoch));
+        end
+      end
+    endtask
+
+    // An interior router drains its target seven epochs past its active one, its drain bit held
+    // until its z+ port is in use again, as for an old-epoch head queued behind a head for that
+    // port. Its z+ link falls and the rest of the mesh runs on until the z+ neighbor is idle seven
+    // epochs after that target. The link then rises at the neighbor first, and at the router only
+    // once the neighbor has started its next epoch, exactly eight after the router's target. The
+    // router can neither start nor step to that epoch, so only the neighbor's stable words of it
+    // can bring the port into use while the router drains.
+    task run_far_eight_drain();
+      int unsigned guard;
+      int unsigned r;
+      int unsigned m;
+      int unsigned corner;
+      int unsigned z_plus;
+      sr_epoch_t   base;
+      sr_epoch_t   held;
+      sr_epoch_t   beyond;
+      sr_sb_word_t look;
+      r = interior_node();
+      z_plus = 5;
+      m = far_node(r, z_plus);
+      corner = 0;
+
+      // The epoch eight after the held target must have bit 3 set to beat it
+      while ((sr_epoch_t'(epoch_state[r].active + 4'd15) & 4'd8) == 0) begin
+        schedule(cycle + 3, EventOverride, corner, 0, cmd[corner].fault_override[NumNetPorts-1:0] ^ (1 << 1));
+        settle("epoch number step", RunBound);
+      end
+
+      // Seven starts while the router drains, each run by every other router
+      base = epoch_state[r].active;
+      held = sr_epoch_t'(base + 4'd7);
+      beyond = sr_epoch_t'(held + 4'd8);
+      port_hold[r] = z_plus;
+      port_hold_fell[r] = 0;
+      for (int unsigned i = 1; i <= 7; i++) begin
+        schedule(cycle + 3, EventOverride, corner, 0, cmd[corner].fault_override[NumNetPorts-1:0] ^ (1 << 1));
+        wait_rest_idle(r, 0, sr_epoch_t'(base + i));
+      end
+      guard = 0;
+      while (!(epoch_state[r].phase == EpochDraining && epoch_state[r].target == held)) begin
+        step();
+        guard++;
+        if (guard > RunBound) fail($sformatf("%s never drained epoch %0d over active %0d", node_text(r), held, base));
+      end
+      check(epoch_state[r].active == base, $sformatf("%s runs epoch %0d, expected %0d", node_text(r), epoch_state[r].active, base));
+
+      // The z+ link falls and the rest runs on to seven past the held target
+      merging = 1;
+      $display("%s: %s drains epoch %0d over active %0d, z+ link falls at cycle %0d", test_name, node_text(r), held, base, cycle + 5);
+      schedule_link(cycle + 5, r, z_plus, 0, 0);
+      wait_rest_idle(r, 1, sr_epoch_t'(held + 4'd1));
+      for (int unsigned i = 2; i <= 7; i++) begin
+        schedule(cycle + 3, EventOverride, corner, 0, cmd[corner].fault_override[NumNetPorts-1:0] ^ (1 << 1));
+        wait_rest_idle(r, 1, sr_epoch_t'(held + i));
+      end
+      check(epoch_state[r].phase == EpochDraining && epoch_state[r].active == base && epoch_state[r].target == held,
+            $sformatf("%s phase %0d active %0d target %0d, expected draining %0d over %0d", node_text(r), epoch_state[r].phase,
+                      epoch_state[r].active, epoch_state[r].target, held, base));
+
+      // The neighbor's idle word is sent before its own start, so the router's end rises only
+      // after that word would have arrived, and it hears the new epoch alone
+      $display("%s: %s is idle in epoch %0d, z+ link rises at cycle %0d there and %0d cycles later at %s", test_name, node_text(m),
+               epoch_state[m].active, cycle + 1, 3 * Latency, node_text(r));
+      schedule(cycle + 1, EventLink, m, far_port(z_plus), 1);
+      schedule(cycle + 1 + 3 * Latency, EventLink, r, z_plus, 1);
+
+      guard = 0;
+      while (!(end_up[r][z_plus-1] && port_up[r][z_plus])) begin
+        step();
+        guard++;
+        check_soft(epoch_state[r].target == held && epoch_state[r].active == base, "start at seven ahead",
+                   $sformatf("%s: active %0d target %0d before the run of %0d", node_text(r), epoch_state[r].active,
+                             epoch_state[r].target, held));
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("%s draining epoch %0d over %0d: z+ port not in use %0d cycles after the rise, last z+ word %s",
+                         node_text(r), held, base, guard, word_text(rx_word[r][z_plus-1])));
+        end
+      end
+      look = kept_word[r][z_plus-1];
+      check(look.epoch == beyond && int'(look.stability) == int'(diameter_value) && far_taken_at[r][z_plus-1] == cycle &&
+            far_taken_state[r][z_plus-1].phase == EpochDraining,
+            $sformatf("%s: z+ port came into use with %s, expected the stable far word of epoch %0d received while draining",
+                      node_text(r), word_text(look), beyond));
+      $display("%s: %s z+ port in use at cycle %0d with the neighbor's stable word of epoch %0d, eight after its target %0d",
+               test_name, node_text(r), cycle, beyond, held);
+
+      // The run of the held target, then one epoch everywhere
+      guard = 0;
+      while (!(epoch_state[r].phase == EpochIdle && epoch_state[r].active == held)) begin
+        step();
+        guard++;
+        if (guard > RunBound) fail($sformatf("%s never ran epoch %0d once its z+ port was in use", node_text(r), held));
+      end
+      settle("a router seven ahead whose z+ neighbor is eight after its target", RunBound);
+      check(port_hold[r] == 0, $sformatf("%s settled with its drain bit still held", node_text(r)));
+      check(epoch_state[r].active == beyond || ref_epoch_newer(epoch_state[r].active, beyond),
+            $sformatf("%s runs epoch %0d, older than its z+ neighbor's epoch %0d", node_text(r), epoch_state[r].active, beyond));
+      merging = 0;
+    endtask
+
     // Cuts the mesh between x = half - 1 and x = half and runs epochs on the low side until
     // it is the given number of epochs ahead
     int unsigned join_seam[$];  // low routers of the cut links, port x+
@@ -1902,6 +2106,35 @@ module tb_label_mesh
       return beats && ahead >= 8;
     endfunction
 
+    // Words received on one port of one router and its epoch state, by cycle
+    sr_sb_word_t     heard_word[longint];   // last word received up to that cycle
+    bit              heard_new[longint];    // a word was received in that cycle
+    sr_epoch_state_t heard_state[longint];
+
+    task step_heard(int unsigned r, int unsigned port);
+      step();
+      heard_word[cycle] = rx_word[r][port-1];
+      heard_new[cycle] = sb_in[r][port-1].valid;
+      heard_state[cycle] = epoch_state[r];
+    endtask
+
+    // Epoch that a router with one live port starts on a word judged against its epoch state,
+    // or -1. A word of the active epoch in idle is taken to differ from the word the epoch was
+    // run with, which the bench does not see.
+    function int start_offer(sr_sb_word_t w, sr_epoch_state_t state, sr_epoch_state_t earlier);
+      if (state.target != earlier.target) return -1;  // first cycle of a start
+      if (state.phase == EpochIdle) begin
+        if (ref_epoch_newer(w.epoch, state.active)) return int'(w.epoch);
+        if (far_word(w.epoch, state) || w.epoch == state.active) return int'(sr_epoch_t'(state.active + 1'b1));
+        return -1;
+      end
+      if (far_word(w.epoch, state))
+        return (sr_epoch_t'(w.epoch - state.target) == 4'd8 && sr_epoch_t'(state.target - state.active) != 4'd7) ?
+               int'(sr_epoch_t'(state.target + 1'b1)) : -1;
+      if (ref_epoch_newer(w.epoch, state.target) && ref_epoch_newer(w.epoch, state.active)) return int'(w.epoch);
+      return -1;
+    endfunction
+
     // A seam router of the losing part loses its other links as the seam rises, so it labels
     // with a far word on its only live port. It must still run the epoch it labels, which is
     // not always active + 1, because the first word across the seam can be newer and started.
@@ -1911,9 +2144,11 @@ module tb_label_mesh
       int unsigned seam;
       bit          only_far;
       sr_epoch_t   labeled;
-      sr_epoch_t   far_epoch;
-      sr_epoch_t   expected;
       longint      at;
+      longint      shown;
+      int          offer;
+      string       expected;
+      string       around;
       split_apart(9);
       r = join_seam[0];
       seam = 1;
@@ -1926,7 +2161,7 @@ module tb_label_mesh
       // Labeling with only a far word
       guard = 0;
       forever begin
-        step();
+        step_heard(r, seam);
         guard++;
         only_far = epoch_state[r].phase != EpochIdle && cycle > at && end_up[r][seam-1] && rx_fresh[r][seam-1] &&
                    far_word(rx_word[r][seam-1].epoch, epoch_state[r]);
@@ -1942,7 +2177,7 @@ module tb_label_mesh
       // Run of the labeled epoch
       guard = 0;
       while (!(epoch_state[r].phase == EpochIdle && epoch_state[r].active == labeled)) begin
-        step();
+        step_heard(r, seam);
         guard++;
         check_soft(epoch_state[r].target == labeled, "far neighbor only",
                    $sformatf("%s: target moved from %0d to %0d before the run", node_text(r), labeled, epoch_state[r].target));
@@ -1950,18 +2185,32 @@ module tb_label_mesh
       end
       $display("%s: %s ran epoch %0d with only a far neighbor at cycle %0d", test_name, node_text(r), labeled, cycle);
 
-      // Next start, the far epoch when it is newer and a step otherwise
+      // Next start, from the last word received up to three cycles before the target shows it,
+      // judged against the epoch state of the cycle after that word
       guard = 0;
-      while (!(started[r] === 1'b1)) begin
-        far_epoch = rx_word[r][seam-1].epoch;
-        step();
+      while (epoch_state[r].target == labeled) begin
+        step_heard(r, seam);
         guard++;
         if (guard > RunBound) fail($sformatf("%s started nothing after running epoch %0d", node_text(r), labeled));
       end
-      expected = ref_epoch_newer(far_epoch, labeled) ? far_epoch : sr_epoch_t'(labeled + 1'b1);
-      check(epoch_state[r].target == expected,
-            $sformatf("[far_start] %s started epoch %0d after running %0d with far word %0d, not %0d", node_text(r),
-                      epoch_state[r].target, labeled, far_epoch, expected));
+      shown = cycle;
+      offer = start_offer(heard_word[shown-3], heard_state[shown-2], heard_state[shown-3]);
+      expected = "no start";
+      if (offer >= 0) expected = $sformatf("%0d", offer);
+      around = "";
+      for (longint c = shown - 6; c <= shown; c++) begin
+        string how;
+        how = heard_new[c] ? "received" : "last";
+        around = {around, $sformatf("; cycle %0d: %s %s, phase %0d active %0d target %0d", c, how, word_text(heard_word[c]),
+                                    heard_state[c].phase, heard_state[c].active, heard_state[c].target)};
+      end
+      $display("%s: %s shows target %0d at cycle %0d, started %0d%s", test_name, node_text(r), epoch_state[r].target, shown,
+               started[r], around);
+      check(offer >= 0 && epoch_state[r].target == sr_epoch_t'(offer),
+            $sformatf("[far_start] seed %0d, %s port %0d: target %0d at cycle %0d after running %0d, expected %s from %s, %s%s",
+                      seed, node_text(r), seam, epoch_state[r].target, shown, labeled,
+                      expected, word_text(heard_word[shown-3]),
+                      $sformatf("the last word up to cycle %0d, judged in cycle %0d", shown - 3, shown - 2), around));
       settle("a seam router whose only live neighbor is far", RunBound);
       merging = 0;
     endtask
@@ -2215,7 +2464,12 @@ module tb_label_mesh
 
         "drain_restart": run_drain_restart();
 
-        "join_8": run_join(8);
+        "join_8": begin
+          // The seam routers hear the other part's idle word, far, while they label
+          a = far_taken_labeling;
+          run_join(8);
+          check(far_taken_labeling > a, "no seam router took the other part's stable far word as a lookahead word while labeling");
+        end
 
         "join_9": run_join(9);
 
@@ -2226,6 +2480,8 @@ module tb_label_mesh
         "far_neighbor_drain": run_far_neighbor_drain();
 
         "join_8_drain": run_join_drain();
+
+        "far_eight_drain": run_far_eight_drain();
 
         "join_ring": run_join_ring();
 
@@ -2254,6 +2510,8 @@ module tb_label_mesh
       pop_now = 0;
       epoch_pushes = 0;
       merging = 0;
+      far_taken_labeling = 0;
+      far_taken_draining = 0;
       for (int unsigned n = 0; n < NumNodes; n++) begin
         rst_n[n] = 1'b0;
         cmd[n] = '0;
@@ -2293,6 +2551,8 @@ module tb_label_mesh
           rx_epochs[n][p] = '0;
           rx_at[n][p] = -1;
           tx_at[n][p] = -1;
+          far_wait_at[n][p] = -1;
+          far_taken_at[n][p] = -1;
         end
         for (int k = 0; k < 2; k++) for (int p = 0; p < int'(NumPorts); p++) offer_busy[n][k][p] = 0;
         link_up[n] = '0;
@@ -2310,6 +2570,8 @@ module tb_label_mesh
 
       $display("%s: worst run %0d cycles after a change, worst indication fall %0d; %0d label claims checked against the fixpoint, %0d skipped",
                test_name, worst_run, worst_settle, claims_checked, claims_skipped);
+      $display("%s: stable far words taken as lookahead words on ports out of use: %0d in labeling, %0d in draining", test_name,
+               far_taken_labeling, far_taken_draining);
       finish_test();
     endtask
 
