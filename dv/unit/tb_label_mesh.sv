@@ -82,6 +82,7 @@ module tb_label_mesh
     logic                               newer_valid;
     sr_epoch_t                          newer_epoch;
     logic                               labels_stable;
+    logic                               run_hold;
     logic            [MaxSubnets-1:0][1:0] own_label;
     logic            [StabilityWidth-1:0]  settled;
     logic                                  peers_clear;
@@ -105,6 +106,7 @@ module tb_label_mesh
         .newer_valid_o  (newer_valid),
         .newer_epoch_o  (newer_epoch),
         .stable_o       (labels_stable),
+        .run_hold_o     (run_hold),
         .settled_o      (settled),
         .peers_clear_o  (peers_clear),
         .own_word_o     (own_word[n]),
@@ -128,6 +130,7 @@ module tb_label_mesh
         .newer_valid_i     (newer_valid),
         .newer_epoch_i     (newer_epoch),
         .stable_i          (labels_stable),
+        .run_hold_i        (run_hold),
         .settled_i         (settled),
         .peers_clear_i     (peers_clear),
         .label_i           (own_label),
