@@ -223,6 +223,7 @@ module tb_label_mesh
     bit              ec_known  [NumNodes];
     logic [MaxSubnets-1:0][1:0] label_prev[NumNodes];
     logic            drain_prev[NumNodes];
+    bit              flag_seen [NumNodes];  // a live port's last word was flagged and beaten since the last run
     longint          last_run  [NumNodes];
     longint          last_start[NumNodes];
     int unsigned     runs      [NumNodes];
@@ -790,7 +791,7 @@ module tb_label_mesh
         check_soft(now.active == now.target && now.route == now.target, "joining epochs",
                    $sformatf("%s: joining with active %0d target %0d route %0d", node_text(n), now.active, now.target, now.route));
         if (was.phase == EpochDraining && now.phase == EpochDraining)
-          check_soft(drain_prev[n], "late run", $sformatf("%s: still draining epoch %0d in the cycle after no drain bit was set",
+          check_soft(drain_prev[n] || flag_seen[n], "late run", $sformatf("%s: still draining epoch %0d in the cycle after no drain bit was set, with no flagged neighbor left out since the last run",
                                                           node_text(n), now.target));
         if (was.phase == EpochLabeling && now.phase == EpochDraining) declare(n);
       end else begin
@@ -808,7 +809,7 @@ module tb_label_mesh
           default: check_soft(0, "phase value", $sformatf("%s: phase %0d", node_text(n), now.phase));
         endcase
         if (was.phase == EpochDraining && now.phase == EpochDraining)
-          check_soft(drain_prev[n], "late run", $sformatf("%s: still draining epoch %0d in the cycle after no drain bit was set",
+          check_soft(drain_prev[n] || flag_seen[n], "late run", $sformatf("%s: still draining epoch %0d in the cycle after no drain bit was set, with no flagged neighbor left out since the last run",
                                                           node_text(n), now.target));
         if (was.phase == EpochLabeling && now.phase == EpochDraining) declare(n);
       end
@@ -1144,6 +1145,18 @@ module tb_label_mesh
         ec_prev[n] = epoch_change[n];
         label_prev[n] = active_label[n];
         drain_prev[n] = |drain[n];
+
+        // The run waits while a flagged neighbor is left out, and until a round has counted
+        // it again, so any flagged word that the target beats excuses a late run until the run
+        if (epoch_state[n].phase == EpochIdle) begin
+          flag_seen[n] = 0;
+        end else begin
+          for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+            if (has_port(n, p) && end_up[n][p-1] && rx_word[n][p-1].behind &&
+                beats_epoch(epoch_state[n].target, rx_word[n][p-1].epoch))
+              flag_seen[n] = 1;
+          end
+        end
         if (drain_until[n] >= 0 && drain_until[n] < cycle) drain_until[n] = -1;
       end
     endtask
@@ -2098,6 +2111,11 @@ module tb_label_mesh
       merging = 0;
     endtask
 
+    // Join order of the specification
+    function bit beats_epoch(sr_epoch_t a, sr_epoch_t b);
+      return ref_epoch_newer(a, b) || ((((int'(a) - int'(b)) & 15) == 8) && a[3]);
+    endfunction
+
     // Far by the join order of the specification, with its serial comparison
     function bit far_word(sr_epoch_t word_epoch, sr_epoch_state_t state);
       int unsigned ahead;
@@ -2541,6 +2559,7 @@ module tb_label_mesh
         state_prev[n] = '0;
         label_prev[n] = '0;
         drain_prev[n] = 0;
+        flag_seen[n] = 0;
         view_now[n] = '0;
         view_prev[n] = '0;
         view_change_at[n] = -1;

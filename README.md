@@ -31,7 +31,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 
 - Four-stage pipeline: pin register, buffer write and head decode, VC and speculative switch allocation with the next-hop route computed for both candidates, buffer read and crossbar into the output register.
 - Lookahead routing over the planes xy and zy (3D) or xy, yz and zw (4D), split into increasing and decreasing networks with the paper's VC assignment, plus the deroute, two escapes, a destination check that reaches a destination behind one dead link, and edge rules (top row detour, far face run and far top corner) under which no pair fails and no packet under way is lost with one dead link or faulty node on meshes with at least three rows along the last plane's hd dimension.
-- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch, except in the cases under Known issues, and a router that cannot follow a far neighbor says so in its word (`behind`), so its neighbors stop waiting for it.
+- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch, except in the cases under Known issues, a router that cannot follow a far neighbor says so in its word (`behind`), so its neighbors stop waiting for it, and it routes to a far neighbor with that neighbor's stable labels. A forwarded head carries the epoch of the receiver's labels that routed it, and no output VC is allocated toward a neighbor that is dead in the router's own labels.
 - Link-down handling: worms cut at the sender, poisoned tails at the receiver, unsent heads re-routed from their own slots, heads re-routed when every candidate port is down, and a fault record for each packet that occupied the failed link.
 - Node removal, fault map override, and an epoch-change indication that holds ordered injection while routers change epoch.
 - 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, credit-init per VC and for the pool, and a sender-side limit on each VC's share of the pool.
@@ -107,14 +107,13 @@ The table gives the nine units laid out on this version by `make pnr`, one to th
 - The 3D throughput target is missed: the peak accepted throughput is 0.332 and 0.339 of the bisection bound against 0.60 (`uniform_3d_seed21`, `uniform_3d_seed22`, marked `throughput`). It was 0.462 before the single-fault route rules and 0.367 before the far face rules, so the edge rules that keep packets from failing under a single fault cost about a quarter of the fault-free peak. Each worm is held to the credit loop's rate (0.28 to 0.67 flits per cycle by the number of VCs streaming on a link), so heads queue behind worms that hold their output VCs, and the eject channel of a class runs at one open packet's arrival rate ("Limiting resource" in `doc/verification.rst`). Two trials of packet admission, with occupancy caps on the pool and then with the caps and the share limit together, lowered the peak to 0.300 and 0.296 and failed `o1_response_drain`, so admission is not in this version ("Packet admission trial" in `doc/verification.rst`). The length field in the head, its check at the local input and the local input's own testbench came with admission and are not in this version either.
 - With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`, marked `throughput`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
-- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not drain while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
-- A router whose target is already seven epochs after its active one cannot step, so when a far neighbor's epoch lies exactly eight after that target, a head waiting for the port to it ahead of an old-epoch head in its VC holds the run for good, and its neighbors stay in labeling (Joining parts). `link_flap_burst_3d` (marked `epoch_hang`) reaches it: after four bursts of link falls at one router, (1,0,0) stays in draining with active 0 and target 7 while the newest epoch is 15. A copy of the message model reaches it too. Closing it needs the forwarded head to carry the epoch of the word its route was made from.
-- Node removal is not exact when the node being removed is a flagged router held seven ahead (design review C3, serious). A neighbor that leaves it out shows stable labels with it alive, a router one hop further routes a packet toward it with the newest epoch, and that packet can be decoded at the neighbor after the node has completed and enter it. No test builds the case.
-- `label_3d_all_far` (marked `far_start`) fails its check of the epoch a seam router starts after running the one it labeled with only a far neighbor: it started 2 while the bench saw the far word 3. The step rule of Joining parts makes the far neighbor step in the same cycles (design review C2), and the specification does not state from which cycle a received word counts for a start (C1), so it is not settled whether the bench or the RTL is wrong. This test passed before the step rule.
+- Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not run while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
+- Two parts that join over two links at once can wait on each other for good (design review G1): a packet for the losing seam router waits at the winning end for a port that comes into use only once the losing part catches up, and the worms behind it hold the losing router's drain. No test builds the case.
+- A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
+- A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
 - `link_flap_burst_4d` (marked `next_route`) fails the monitor's next-route check for a head of epoch 7 at (2,2,1,1). The mesh monitor keeps one set of labels per epoch, and a trigger held at seven ahead gives that epoch two (see the monitor line below). Whether the RTL's route is legal under the later labels was not checked.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
-- Node removal is exact only while each lookahead route is made from a word of its epoch or a newer one. The fallback lookahead word can be older when a neighbor's count drops at a round end, and a route made from it could still name a removed node. An assertion written for the `behind` flag saw such a word in `label_4d_join_8` (kept count 6 with diameter 8, word of epoch 1 under route epoch 3).
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - `ip3d_x_cut_queue_seed1`, `ip3d_y_cut_queue_seed2` and `ip4d_w_cut_queue_seed3` fail their own check that the cut-record guard held a worm back (marked `guard_reach`). With the records counted as Fault records states (the one on offer has left the queue), no round of the scenario has a worm to hold back while two records wait behind the one on offer (design review E12). Every cut record is offered with its fields and none is lost.
