@@ -81,7 +81,9 @@ module tb_input_port
     logic [VcWidth-1:0] in_vc;
     sr_header_t         header;
     sr_route_t          route;            // route at this router, after a re-route when one is due
-    sr_epoch_t          forward_epoch;    // epoch the forwarded head carries
+    sr_sb_word_t        hop_word[2];      // lookahead words of the candidate ports when the next-hop routes are made
+    bit                 hop_fresh[2];     // that word was new in that cycle
+    bit                 hop_known;        // cleared again by a re-route
     bit                 reroute;          // re-routed here under a newer epoch than its own
     sr_flit_t           flits[$];
     bit                 sink;
@@ -136,9 +138,12 @@ module tb_input_port
   // epoch that removes the neighbor on the other, runs that epoch, and then takes the
   // allocated port down before the head is sent, read or not. A cut-once round takes
   // a worm's port down around the cycle its tail is read, real or poisoned at a fall
-  // of the input link, and counts the records of the packet.
+  // of the input link, and counts the records of the packet. A dead round clears the
+  // alive bit of a candidate's port in the own word while its link stays up, for a
+  // head that has another candidate, for a head that has none, or for a worm that
+  // already holds an output VC there.
   typedef enum int {RoundWait, RoundDecode, RoundUnused, RoundHeld, RoundCut, RoundRetreat,
-                    RoundCutOnce} round_kind_e;
+                    RoundCutOnce, RoundDead} round_kind_e;
 
   round_kind_e                round_kind;
   Packet                      round_packet;
@@ -228,6 +233,26 @@ module tb_input_port
   int unsigned                once_records;
   int unsigned                rounds_once[2][3];  // by poisoned tail and port fall offset
 
+  // Dead rounds
+  typedef enum int {DeadPair, DeadLone, DeadWorm} dead_kind_e;
+  typedef enum int {DeadInIdle, DeadAtDrain, DeadInLabeling} dead_when_e;
+
+  int                         dead_plan[$];      // kind * 3 + phase of the next rounds, dealt evenly
+  dead_kind_e                 dead_kind;
+  dead_when_e                 dead_when;         // at the entry to draining, or while labeling
+  logic [NumPorts-1:0]        dead_ports;        // alive bits the round clears
+  logic [NumPorts-1:0]        dead_block;        // the allocator model grants nothing here
+  longint                     kill_at;           // cycle the own word drops them
+  int unsigned                kill_offset;       // from the cycle the head is on the pins
+  longint                     dead_from;         // first cycle the port may see them dead
+  longint                     unblock_at;
+  sr_route_t                  dead_route;        // route after the re-route of a lone head
+  int unsigned                rounds_dead[3][3];  // by kind and phase
+  int unsigned                dead_asked;        // the head asked for the port before it died
+  int unsigned                dead_unasked;      // and the port died before its first request
+  int unsigned                dead_worm_left;    // a worm had flits to read after the death
+  int unsigned                dead_requests;     // VC requests of a head with a dead candidate
+
   // SENDER STATE
 
   Packet       vc_q     [NumVcs][$];
@@ -262,6 +287,10 @@ module tb_input_port
   int unsigned heads_predicted;
   int unsigned heads_undecided;
   int unsigned heads_behind_sink;
+  int unsigned heads_onward;             // forwarded to a network port
+  int unsigned heads_epoch_apart;        // with an epoch other than the route epoch
+  int unsigned heads_word_moved;         // the word of the chosen port changed before the read
+  int unsigned heads_word_fresh;         // and changed in the cycle its next-hop route was made
   int          peak_fill;
 
   // HEAD DECODE MODEL
@@ -296,9 +325,18 @@ module tb_input_port
   sr_port_t     va_won_port[NumVcs];
   Packet        va_won_packet[NumVcs];
 
-  // Own word used only to build the routes that arrive here
+  // Own word of the route epoch
   logic [MaxSubnets-1:0][3:0] own_usable;
   logic [MaxNetPorts-1:0]     own_alive;
+
+  sr_sb_word_t [NumNetPorts-1:0] word_before;  // lookahead words of the last cycle
+
+  typedef struct {
+    longint   at;
+    sr_port_t port;
+  } word_move_t;
+
+  word_move_t  word_moves[$];
 
   // HELPERS
 
@@ -327,17 +365,44 @@ module tb_input_port
   endfunction
 
   // Route at the neighbor on port, where the head arrives on the link VC it leaves on here
-  function automatic sr_route_t next_route(Packet pkt, sr_port_t port, logic [VcWidth-1:0] link_vc);
+  function automatic sr_route_t next_route(Packet pkt, sr_port_t port, logic [VcWidth-1:0] link_vc,
+                                           sr_sb_word_t word);
     sr_header_t h;
     h = pkt.header;
     return ref_route(NumDims, ref_step(node, port), extent, ref_reverse(port), 1'b0, h.dst,
-                     pkt.route.plane, pkt.route.net, h.ordered, pkt.route.suspect, neighbor_word[port-1].usable,
-                     neighbor_word[port-1].alive, int'(link_vc[0]));
+                     pkt.route.plane, pkt.route.net, h.ordered, pkt.route.suspect, word.usable, word.alive,
+                     int'(link_vc[0]));
+  endfunction
+
+  // Lookahead words of the candidate ports in the cycle after a decode or re-route
+  function automatic void take_hop_words(Packet pkt);
+    for (int i = 0; i < 2; i++) begin
+      sr_port_t port;
+      port = pkt.route.cand_port[i];
+      pkt.hop_word[i] = '0;
+      pkt.hop_fresh[i] = 0;
+      if (!pkt.route.cand_valid[i] || port == PortLocal) continue;
+      pkt.hop_word[i] = neighbor_word[port-1];
+      pkt.hop_fresh[i] = word_before[port-1].epoch != neighbor_word[port-1].epoch;
+    end
+    pkt.hop_known = 1;
   endfunction
 
   function automatic bit held(sr_port_t port, logic [VcWidth-1:0] vc);
     return ext_hold[port][vc] || own_hold[port][vc] >= 0 || (held_port_now != '0 && port == held_port_now) ||
-           (block_port != '0 && port == block_port);
+           (block_port != '0 && port == block_port) || dead_block[port];
+  endfunction
+
+  // The port sees the own word through a register, so a cleared alive bit counts from the next cycle
+  function automatic bit dead_now(sr_port_t port);
+    return round_kind == RoundDead && round_packet != null && dead_from >= 0 && cycle >= dead_from &&
+           dead_ports[port];
+  endfunction
+
+  function automatic logic [1:0] down_of(Packet pkt);
+    logic [1:0] down;
+    for (int i = 0; i < 2; i++) down[i] = pkt.route.cand_valid[i] && dead_now(pkt.route.cand_port[i]);
+    return down;
   endfunction
 
   // Cut records of tails that are surely in the queue in cycle at and not yet taken
@@ -350,7 +415,8 @@ module tb_input_port
 
   function automatic bit round_scenario();
     return scenario == "reroute_suspect" || scenario == "unused_port" || scenario == "held_port" ||
-           scenario == "cut_queue" || scenario == "retreat_epoch" || scenario == "cut_once";
+           scenario == "cut_queue" || scenario == "retreat_epoch" || scenario == "cut_once" ||
+           scenario == "dead_neighbor";
   endfunction
 
   // Own word with the neighbor on port q dead
@@ -369,14 +435,53 @@ module tb_input_port
            retreat_step < RetreatWaiting && !switch_open;
   endfunction
 
-  function automatic sr_sb_word_t random_neighbor_word();
+  // A lookahead word is of the route epoch or a newer one, or far. Its epoch stays in
+  // that window while the route epoch moves ahead by the given count, and a far word
+  // is drawn only where the router stays idle.
+  function automatic sr_epoch_t lookahead_epoch(int unsigned ahead);
+    sr_epoch_t far;
+    far = epoch + 4'd8;
+    if (ahead == 0 && far[3] && chance(10)) return far;
+    if (chance(30)) return epoch + sr_epoch_t'(ahead);
+    return epoch + sr_epoch_t'(urange(ahead, 7));
+  endfunction
+
+  function automatic sr_sb_word_t random_neighbor_word(int unsigned ahead);
     sr_sb_word_t word;
     word = '0;
-    word.epoch = sr_epoch_t'($urandom);
+    word.epoch = lookahead_epoch(ahead);
     for (int s = 0; s < int'(2 * (NumDims - 1)); s++)
       for (int b = 0; b < 4; b++) word.usable[s][b] = chance(85);
     for (int n = 0; n < int'(NumNetPorts); n++) word.alive[n] = chance(90);
     return word;
+  endfunction
+
+  // New lookahead word of another epoch, keeping the masks half of the time
+  function automatic void move_neighbor_word(sr_port_t q);
+    sr_sb_word_t word;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      word = random_neighbor_word(0);
+      if (word.epoch != neighbor_word[q-1].epoch) break;
+    end
+    if (chance(50)) begin
+      word.usable = neighbor_word[q-1].usable;
+      word.alive = neighbor_word[q-1].alive;
+    end
+    neighbor_word[q-1] = word;
+  endfunction
+
+  // A word moves on a random port now and then, and on a candidate port of a new head in
+  // the second cycle after the head is on the pins, where a bypass head's next-hop routes
+  // are made
+  function automatic void move_neighbor_words();
+    sr_port_t q;
+    while (word_moves.size() > 0 && word_moves[0].at <= cycle) begin
+      if (word_moves[0].at == cycle) move_neighbor_word(word_moves[0].port);
+      void'(word_moves.pop_front());
+    end
+    if (!chance(25)) return;
+    q = sr_port_t'(urange(1, NumNetPorts));
+    if (ref_port_exists(NumDims, node, extent, q)) move_neighbor_word(q);
   endfunction
 
   function automatic sr_coords_t random_coords();
@@ -493,7 +598,6 @@ module tb_input_port
     end
     pkt.header = h;
     pkt.route = h.route;
-    pkt.forward_epoch = epoch;
     pkt.sink = h.route.sink;
     pkt.id = generated++;
 
@@ -538,25 +642,32 @@ module tb_input_port
     end else if (node[ref_port_dim(InPort)] == extent[ref_port_dim(InPort)]) begin
       node[ref_port_dim(InPort)] = extent[ref_port_dim(InPort)] - 1'b1;
     end
-    if (scenario == "cut_queue" || scenario == "held_port" || scenario == "retreat_epoch" || scenario == "cut_once")
+    if (scenario == "cut_queue" || scenario == "held_port" || scenario == "retreat_epoch" || scenario == "cut_once" ||
+        scenario == "dead_neighbor")
       for (int d = 0; d < int'(NumDims); d++) begin
         extent[d] = sr_coord_t'(urange(2, 3));
         node[d] = sr_coord_t'(urange(1, extent[d] - 1));
       end
+    // Heads with two candidates need two hops left ahead along the arrival dimension, where
+    // the ld face rule would drop one, and an hd hop of the last plane's inc network that
+    // does not end in the top row, where the guard would drop it
+    if (scenario == "dead_neighbor") begin
+      for (int d = 0; d < int'(NumDims); d++) begin
+        extent[d] = 3;
+        node[d] = sr_coord_t'(urange(1, 2));
+      end
+      node[ref_hd(NumDims, ref_last_plane(NumDims))] = 1;
+      node[ref_port_dim(InPort)] = ref_port_minus(InPort) ? 1 : 2;
+    end
     epoch = sr_epoch_t'($urandom);
     port_up[0] = 1'b1;
     for (int q = 1; q <= int'(NumNetPorts); q++) begin
       bit exists;
       exists = ref_port_exists(NumDims, node, extent, sr_port_t'(q));
       port_up[q] = exists;
-      neighbor_word[q-1] = '0;
-      if (exists) begin
-        neighbor_word[q-1].epoch = sr_epoch_t'($urandom);
-        for (int s = 0; s < int'(2 * (NumDims - 1)); s++)
-          for (int b = 0; b < 4; b++) neighbor_word[q-1].usable[s][b] = chance(85);
-        for (int n = 0; n < int'(NumNetPorts); n++) neighbor_word[q-1].alive[n] = chance(90);
-      end
+      neighbor_word[q-1] = exists ? random_neighbor_word(0) : '0;
     end
+    word_before = neighbor_word;
     random_own_word(own_usable, own_alive);
     epoch_state = '{phase: EpochIdle, active: epoch, target: epoch, route: epoch};
   endfunction
@@ -569,6 +680,8 @@ module tb_input_port
       for (int b = 0; b < 4; b++) usable[s][b] = chance(85);
     for (int n = 0; n < int'(NumNetPorts); n++) alive[n] = chance(90);
     alive[PortIndex-1] = 1'b1;
+    // A neighbor that is not alive is usable in no subnetwork
+    for (int n = 0; n < int'(NumNetPorts); n++) if (!alive[n]) clear_port(usable, alive, sr_port_t'(n + 1));
   endfunction
 
   function automatic void setup_scenario();
@@ -606,7 +719,7 @@ module tb_input_port
         link_wait = urange(5, 40);
         flaps_left = 2;
       end
-      "reroute_suspect", "unused_port", "held_port", "cut_queue", "retreat_epoch", "cut_once": begin
+      "reroute_suspect", "unused_port", "held_port", "cut_queue", "retreat_epoch", "cut_once", "dead_neighbor": begin
         packets_total = 120;
         send_pct = 100;
         max_length = urange(1, 6);
@@ -632,6 +745,7 @@ module tb_input_port
     end
     if (scenario == "held_port") packets_total = 200;
     if (scenario == "retreat_epoch") packets_total = 100;
+    if (scenario == "dead_neighbor") max_length = 12;
     if (scenario == "cut_once") begin
       packets_total = 150;
       max_length = 12;
@@ -725,6 +839,12 @@ module tb_input_port
       pkt.seq_base = seq_sink[v].size();
       if (vc_q[v][0] == pkt || pkt.front_since == -2) pkt.front_since = cycle;
       new_head = pkt;
+      if (!round_scenario() && chance(30)) begin
+        int i;
+        i = urange(0, 1);
+        if (pkt.route.cand_valid[i] && pkt.route.cand_port[i] != PortLocal)
+          word_moves.push_back('{at: cycle + 2, port: pkt.route.cand_port[i]});
+      end
     end
     pkt.sent++;
     pkt.last_arrive = cycle;
@@ -836,6 +956,7 @@ module tb_input_port
     sr_flit_t    want;
     sr_header_t  seen_h;
     sr_header_t  want_h;
+    sr_sb_word_t hop;
     int          v;
     longint      waited;
     int unsigned max_age;
@@ -853,10 +974,23 @@ module tb_input_port
 
     if (st_index == 0 && pkt.out_port != PortLocal) begin
       seen_h = st_flit.data[HeaderWidth-1:0];
+      check(pkt.hop_known, $sformatf("%s: packet %0d head read before any VC request of its route", vc_text(v), pkt.id));
+      hop = pkt.hop_word[pkt.cand];
       want_h = pkt.header;
-      want_h.route = next_route(pkt, pkt.out_port, pkt.out_vc);
-      want_h.epoch = pkt.forward_epoch;
+      want_h.route = next_route(pkt, pkt.out_port, pkt.out_vc, hop);
       want_h.age = seen_h.age;
+
+      // Epoch of the lookahead word the next-hop route was made from
+      want_h.epoch = hop.epoch;
+      check_soft(seen_h.epoch == want_h.epoch, "forwarded head epoch",
+                 $sformatf("%s: packet %0d on port %0d carries epoch %0d, its lookahead word had %0d (route epoch %0d, word now %0d)",
+                           vc_text(v), pkt.id, pkt.out_port, seen_h.epoch, hop.epoch, epoch_state.route,
+                           neighbor_word[pkt.out_port-1].epoch));
+      want_h.epoch = seen_h.epoch;
+      heads_onward++;
+      if (hop.epoch != epoch_state.route) heads_epoch_apart++;
+      if (hop.epoch != neighbor_word[pkt.out_port-1].epoch) heads_word_moved++;
+      if (pkt.hop_fresh[pkt.cand]) heads_word_fresh++;
       check(st_flit.data[FlitDataWidth-1:HeaderWidth] == want.data[FlitDataWidth-1:HeaderWidth],
             $sformatf("%s: packet %0d head payload changed", vc_text(v), pkt.id));
       begin
@@ -1394,8 +1528,9 @@ module tb_input_port
       string why;
 
       if (va_req[v].valid) begin
-        sr_va_req_t r;
+        sr_va_req_t  r;
         int unsigned max_age;
+        logic [1:0]  down;
         r = va_req[v];
         check_soft(!va_grant[v].valid, "VC request in grant cycle", $sformatf("%s: VC request still raised in the cycle its grant arrives", vc_text(v)));
         // From the run on no output VC toward the removed neighbor, so a head back to
@@ -1411,6 +1546,7 @@ module tb_input_port
                           retreat_route.cand_port[1], retreat_route.cand_valid));
         pkt = waiting_head(v, 1'b1, why);
         check(pkt != null, $sformatf("%s: VC request with no head at the front (%s)", vc_text(v), why));
+        if (!pkt.hop_known) take_hop_words(pkt);
         if (pkt == round_packet && round_kind == RoundUnused)
           check(rise_at >= 0 && cycle > rise_at,
                 $sformatf("%s: packet %0d raised a VC request while its candidate ports were not in use", vc_text(v),
@@ -1428,14 +1564,27 @@ module tb_input_port
                         vc_text(v), pkt.id));
         check(pkt.head_arrive >= 0 && pkt.head_arrive <= cycle - 2,
               $sformatf("%s: VC request for packet %0d whose head reached the pins at %0d", vc_text(v), pkt.id, pkt.head_arrive));
-        check(r.cand_valid == pkt.route.cand_valid && r.equal == pkt.route.equal,
-              $sformatf("%s: packet %0d request valid %b equal %b, route valid %b equal %b", vc_text(v), pkt.id,
-                        r.cand_valid, r.equal, pkt.route.cand_valid, pkt.route.equal));
-        for (int i = 0; i < 2; i++) if (pkt.route.cand_valid[i])
+
+        // Dead neighbors of the route epoch
+        for (int i = 0; i < 2; i++)
+          check(!(r.cand_valid[i] && dead_now(r.cand_port[i])),
+                $sformatf("%s: packet %0d asks for port %0d, whose alive bit the own word cleared at %0d (%s, head on the pins at %0d)",
+                          vc_text(v), pkt.id, r.cand_port[i], kill_at, epoch_state.phase.name(), pkt.head_arrive));
+        check(r.cand_valid != '0, $sformatf("%s: packet %0d VC request with no candidate", vc_text(v), pkt.id));
+        down = down_of(pkt);
+        if (down != '0) dead_requests++;
+
+        check(r.cand_valid == (pkt.route.cand_valid & ~down) && (down != '0 || r.equal == pkt.route.equal),
+              $sformatf("%s: packet %0d request valid %b equal %b, route valid %b equal %b, down %b", vc_text(v), pkt.id,
+                        r.cand_valid, r.equal, pkt.route.cand_valid, pkt.route.equal, down));
+        for (int i = 0; i < 2; i++) if (r.cand_valid[i])
           check(r.cand_port[i] == pkt.route.cand_port[i] && r.cand_vc[i] == cand_out_vc(pkt, i),
                 $sformatf("%s: packet %0d candidate %0d: expected port %0d vc %0d, seen port %0d vc %0d", vc_text(v),
                           pkt.id, i, pkt.route.cand_port[i], cand_out_vc(pkt, i), r.cand_port[i], r.cand_vc[i]));
-        if (!r.equal) check(!r.pref, $sformatf("%s: packet %0d prefers candidate 1 without equal", vc_text(v), pkt.id));
+        if (down != '0)
+          check(r.cand_valid[r.pref], $sformatf("%s: packet %0d prefers candidate %0d, which is down", vc_text(v), pkt.id,
+                                                r.pref));
+        else if (!r.equal) check(!r.pref, $sformatf("%s: packet %0d prefers candidate 1 without equal", vc_text(v), pkt.id));
         else check(pkt.route.cand_valid[r.pref], $sformatf("%s: packet %0d prefers a missing candidate", vc_text(v), pkt.id));
         max_age = (int'(pkt.header.age) + (cycle - pkt.head_arrive) > AgeMax) ? AgeMax
                 : int'(pkt.header.age) + int'(cycle - pkt.head_arrive);
@@ -1445,6 +1594,7 @@ module tb_input_port
 
       if (sa_req[v].valid && sa_req[v].spec) begin
         sr_sa_req_t r;
+        logic [1:0] down;
         r = sa_req[v];
         pkt = null;
         foreach (vc_q[v][i]) if (!vc_q[v][i].sink) begin
@@ -1453,9 +1603,12 @@ module tb_input_port
         end
         check(pkt != null && (!pkt.va_done || pkt.va_visible == cycle) && pkt.head_arrive >= 0 && pkt.head_arrive <= cycle - 2,
               $sformatf("%s: speculative switch request with no head waiting at the front", vc_text(v)));
-        check((r.port == pkt.route.cand_port[0] && pkt.route.cand_valid[0] && r.vc == cand_out_vc(pkt, 0)) ||
-              (pkt.route.equal && r.port == pkt.route.cand_port[1] && pkt.route.cand_valid[1] &&
-               r.vc == cand_out_vc(pkt, 1)),
+        check(!dead_now(r.port), $sformatf("%s: packet %0d speculative request for port %0d, whose alive bit the own word cleared at %0d",
+                                           vc_text(v), pkt.id, r.port, kill_at));
+        down = down_of(pkt);
+        check((r.port == pkt.route.cand_port[0] && pkt.route.cand_valid[0] && !down[0] && r.vc == cand_out_vc(pkt, 0)) ||
+              ((pkt.route.equal || down[0]) && r.port == pkt.route.cand_port[1] && pkt.route.cand_valid[1] &&
+               !down[1] && r.vc == cand_out_vc(pkt, 1)),
               $sformatf("%s: packet %0d speculative request for port %0d vc %0d is not its preferred candidate",
                         vc_text(v), pkt.id, r.port, r.vc));
         if (va_req[v].valid)
@@ -1491,8 +1644,8 @@ module tb_input_port
       va_won_now[v] = 0;
       if (!va_req[v].valid || va_stall_until[v] > cycle || !chance(va_pct)) continue;
       pkt = waiting_head(v, 1'b0, why);
-      free0 = pkt.route.cand_valid[0] && !held(pkt.route.cand_port[0], cand_out_vc(pkt, 0));
-      free1 = pkt.route.cand_valid[1] && !held(pkt.route.cand_port[1], cand_out_vc(pkt, 1));
+      free0 = va_req[v].cand_valid[0] && pkt.route.cand_valid[0] && !held(pkt.route.cand_port[0], cand_out_vc(pkt, 0));
+      free1 = va_req[v].cand_valid[1] && pkt.route.cand_valid[1] && !held(pkt.route.cand_port[1], cand_out_vc(pkt, 1));
       pick = -1;
       if (pkt.route.equal) begin
         if (free0 && free1) pick = urange(0, 1);
@@ -1579,6 +1732,7 @@ module tb_input_port
     sr_header_t  h;
     sr_route_t   cleared;
     sr_route_t   stale;
+    int unsigned ahead;
 
     base = generated;
     case (scenario)
@@ -1587,9 +1741,24 @@ module tb_input_port
       "cut_queue": round_kind = RoundCut;
       "retreat_epoch": round_kind = RoundRetreat;
       "cut_once": round_kind = RoundCutOnce;
+      "dead_neighbor": begin
+        round_kind = RoundDead;
+        if (dead_plan.size() == 0) begin
+          dead_plan = '{0, 1, 2, 3, 4, 5, 6, 6};
+          dead_plan.shuffle();
+        end
+        dead_kind = dead_kind_e'(dead_plan[0] / 3);
+        dead_when = dead_when_e'(dead_plan[0] % 3);
+      end
       default: round_kind = chance(50) ? RoundWait : RoundDecode;
     endcase
     random_own_word(own_usable, own_alive);
+
+    // The route epoch moves on once in a wait round and twice in a retreat round
+    ahead = (round_kind == RoundWait || (round_kind == RoundDead && dead_when != DeadInIdle)) ? 1 :
+            (round_kind == RoundRetreat) ? 2 : 0;
+    for (int q = 1; q <= int'(NumNetPorts); q++)
+      if (ref_port_exists(NumDims, node, extent, sr_port_t'(q))) neighbor_word[q-1].epoch = lookahead_epoch(ahead);
     round_lone = chance(35);
 
     // One packet per input VC, each with one candidate on a port of its own
@@ -1617,8 +1786,7 @@ module tb_input_port
           h.epoch = epoch;
           pkt.header = h;
           pkt.flits[0].data[HeaderWidth-1:0] = h;
-          pkt.forward_epoch = epoch;
-          vc_q[pkt.in_vc].push_back(pkt);
+            vc_q[pkt.in_vc].push_back(pkt);
           if (k == 0) cut_waiter = pkt;
           else cut_packets.push_back(pkt);
           break;
@@ -1661,9 +1829,8 @@ module tb_input_port
         h.epoch = epoch;
         pkt.header = h;
         pkt.flits[0].data[HeaderWidth-1:0] = h;
-        pkt.forward_epoch = epoch;
-        if (next_route(pkt, kept, cand_out_vc(pkt, keep)).sink ||
-            next_route(pkt, other, cand_out_vc(pkt, 1 - keep)).sink) continue;
+        if (next_route(pkt, kept, cand_out_vc(pkt, keep), neighbor_word[kept-1]).sink ||
+            next_route(pkt, other, cand_out_vc(pkt, 1 - keep), neighbor_word[other-1]).sink) continue;
         run_usable = own_usable;
         run_alive = own_alive;
         clear_port(run_usable, run_alive, other);
@@ -1695,6 +1862,65 @@ module tb_input_port
       return;
     end
 
+    // Network candidates other than the arrival port. Outside idle a candidate whose
+    // next-hop route fails is passed over, so those heads are not drawn here.
+    if (round_kind == RoundDead) begin
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        bit usable_hops;
+        generated = base;
+        pkt = new_packet(-1);
+        h = pkt.header;
+        if (h.route.sink || h.route.cand_valid == '0) continue;
+        if (dead_kind == DeadPair && (h.route.cand_valid != 2'b11 || h.route.cand_port[0] == h.route.cand_port[1]))
+          continue;
+        if (dead_kind == DeadWorm && pkt.flits.size() < 8) continue;
+        usable_hops = 1;
+        for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) begin
+          sr_port_t q = h.route.cand_port[i];
+          if (q == PortLocal || q == InPort) usable_hops = 0;
+          else if (dead_when != DeadInIdle && next_route(pkt, q, cand_out_vc(pkt, i), neighbor_word[q-1]).sink)
+            usable_hops = 0;
+        end
+        if (!usable_hops) continue;
+        h.epoch = epoch;
+        pkt.header = h;
+        pkt.flits[0].data[HeaderWidth-1:0] = h;
+
+        dead_ports = '0;
+        if (dead_kind == DeadPair) dead_ports[h.route.cand_port[urange(0, 1)]] = 1'b1;
+        if (dead_kind == DeadLone)
+          for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) dead_ports[h.route.cand_port[i]] = 1'b1;
+        // A lone head is re-routed from the own word without its candidates' ports, under
+        // the newer epoch outside idle, where the head's suspect is cleared first
+        if (dead_kind == DeadLone) begin
+          next_usable = own_usable;
+          next_alive = own_alive;
+          for (int q = 1; q <= int'(NumNetPorts); q++) if (dead_ports[q]) clear_port(next_usable, next_alive, sr_port_t'(q));
+          dead_route = reroute_of(pkt, (dead_when == DeadInIdle) ? h.route.suspect : 1'b0, next_usable, next_alive);
+          if (dead_route.sink) continue;
+        end
+
+        vc_q[pkt.in_vc].push_back(pkt);
+        round_packet = pkt;
+        void'(dead_plan.pop_front());
+        rounds_dead[dead_kind][dead_when]++;
+        if (dead_when != DeadInIdle)
+          epoch_state = '{phase: EpochLabeling, active: epoch, target: epoch + 1'b1, route: epoch};
+        kill_at = -1;
+        dead_from = -1;
+        unblock_at = -1;
+        kill_offset = urange(0, 10);
+        dead_block = '0;
+        if (dead_kind != DeadWorm)
+          for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) dead_block[h.route.cand_port[i]] = 1'b1;
+        // Now and then the port dies before the head reaches the pins
+        if (dead_kind != DeadWorm && chance(20)) kill_dead_ports();
+        return;
+      end
+      generated = base;
+      return;
+    end
+
     // One candidate on a port of its own, and at least three flits before the input link
     // can fall, so the head is sent before the output port falls
     if (round_kind == RoundCutOnce) begin
@@ -1707,7 +1933,6 @@ module tb_input_port
         h.epoch = epoch;
         pkt.header = h;
         pkt.flits[0].data[HeaderWidth-1:0] = h;
-        pkt.forward_epoch = epoch;
         once_poison = (once_kind == "both") ? chance(50) : (once_kind == "poison");
         once_offset = int'(urange(0, 2)) - 1;
         once_keep = urange(3, pkt.flits.size() - 1);
@@ -1743,7 +1968,6 @@ module tb_input_port
         h.epoch = epoch;
         pkt.header = h;
         pkt.flits[0].data[HeaderWidth-1:0] = h;
-        pkt.forward_epoch = epoch;
         if (round_kind == RoundUnused) begin
           // The re-route must give the carried route back, so every request
           // before the ports come into use is one the head should not make
@@ -1754,7 +1978,7 @@ module tb_input_port
             sr_port_t    q = h.route.cand_port[i];
             sr_sb_word_t zero_word;
             round_unused[q] = 1'b1;
-            round_word[q-1] = random_neighbor_word();
+            round_word[q-1] = random_neighbor_word(0);
             port_up[q] = 1'b0;
             neighbor_word[q-1] = '0;
             zero_word = '0;
@@ -1815,7 +2039,6 @@ module tb_input_port
 
       pkt.route = cleared;
       pkt.reroute = 1;
-      pkt.forward_epoch = (round_kind == RoundWait) ? epoch + 1'b1 : epoch;
       if (stale != cleared) rounds_stale_differs++;
       if (stale.sink) rounds_stale_fails++;
       vc_q[pkt.in_vc].push_back(pkt);
@@ -1885,7 +2108,7 @@ module tb_input_port
         end
         pkt.route = retreat_route;
         pkt.reroute = 1;
-        pkt.forward_epoch = epoch_state.target;
+        pkt.hop_known = 0;
         // A failed re-route sinks the packet whole at a cycle the pins do not show
         if (retreat_route.sink) begin
           pkt.sink = 1;
@@ -1905,6 +2128,73 @@ module tb_input_port
         end
       default: ;
     endcase
+  endtask
+
+  // The own word drops the round's ports, and in a round that says so the router enters
+  // draining with that word
+  function automatic void kill_dead_ports();
+    Packet pkt;
+    pkt = round_packet;
+    for (int q = 1; q <= int'(NumNetPorts); q++) if (dead_ports[q]) clear_port(own_usable, own_alive, sr_port_t'(q));
+    if (dead_when == DeadAtDrain) begin
+      epoch_state.phase = EpochDraining;
+      epoch_state.route = epoch_state.target;
+    end
+    if (dead_when == DeadInLabeling) switch_at = cycle + urange(4, 20);
+    kill_at = cycle;
+    dead_from = cycle + 1;
+    if (dead_kind == DeadWorm) begin
+      if (pkt.read + 1 < pkt.flits.size()) dead_worm_left++;
+    end else if (pkt.first_va >= 0) begin
+      dead_asked++;
+    end else begin
+      dead_unasked++;
+    end
+  endfunction
+
+  function automatic void check_dead_counted();
+    Packet pkt;
+    pkt = round_packet;
+    if (dead_kind == DeadWorm || pkt.va_done || pkt.head_arrive < 0 || cycle < pkt.head_arrive + 4) return;
+    check_soft(drain[pkt.in_vc], "old-epoch head not counted",
+               $sformatf("%s: packet %0d of epoch %0d waits while the router labels epoch %0d, drain bit low",
+                         vc_text(pkt.in_vc), pkt.id, pkt.header.epoch, epoch_state.target));
+  endfunction
+
+  task automatic step_dead();
+    Packet pkt;
+    pkt = round_packet;
+
+    // A head's ports die some cycles after it reaches the pins, a worm's port once it holds its output VC
+    if (dead_from < 0) begin
+      if (kill_at < 0 && dead_kind != DeadWorm && pkt.head_arrive >= 0) kill_at = pkt.head_arrive + kill_offset;
+      if (kill_at < 0 && dead_kind == DeadWorm && pkt.va_done && pkt.va_visible <= cycle) begin
+        dead_ports[pkt.out_port] = 1'b1;
+        kill_at = cycle + urange(0, 2);
+      end
+      if (kill_at >= 0 && cycle >= kill_at) begin
+        if (dead_when == DeadAtDrain) check_dead_counted();
+        kill_dead_ports();
+      end
+      return;
+    end
+
+    // Labels stable
+    if (dead_when == DeadInLabeling && epoch_state.phase == EpochLabeling && cycle >= switch_at) begin
+      check_dead_counted();
+      epoch_state.phase = EpochDraining;
+      epoch_state.route = epoch_state.target;
+    end
+
+    if (dead_kind == DeadPair && unblock_at < 0) unblock_at = cycle + urange(0, 4);
+    if (dead_kind == DeadLone || (unblock_at >= 0 && cycle >= unblock_at)) dead_block = '0;
+
+    // Every candidate of a lone head is down, so it is re-routed once the phase allows
+    if (dead_kind == DeadLone && !pkt.reroute && epoch_state.phase != EpochLabeling) begin
+      pkt.route = dead_route;
+      pkt.reroute = 1;
+      pkt.hop_known = 0;
+    end
   endtask
 
   task automatic step_once();
@@ -1972,6 +2262,7 @@ module tb_input_port
 
     if (round_kind == RoundRetreat) step_retreat();
     if (round_kind == RoundCutOnce) step_once();
+    if (round_kind == RoundDead) step_dead();
 
     // Unused round: the neighbors' labels become stable and the ports come into use
     if (round_kind == RoundUnused && rise_at < 0 && round_packet.head_arrive >= 0 &&
@@ -2019,6 +2310,7 @@ module tb_input_port
       own_alive = next_alive;
     end
 
+    if (round_kind == RoundDead && (dead_from < 0 || epoch_state.phase == EpochLabeling)) return;
     if (!drained() || cut_due.size() > 0) return;
     if (round_kind == RoundCutOnce) begin
       if (tail_read_at < 0 || cycle < tail_read_at + 16 || cycle <= port_down_at) return;
@@ -2052,6 +2344,8 @@ module tb_input_port
     ovc_free_in = '1;
     ovc_credit_in = '1;
     held_port_now = '0;
+    dead_ports = '0;
+    dead_block = '0;
     round_packet = null;
   endtask
 
@@ -2120,11 +2414,17 @@ module tb_input_port
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
     setup_scenario();
     randomize_environment();
+    $display("%s: node %0d.%0d.%0d.%0d of extent %0d.%0d.%0d.%0d", test_name, node[0], node[1], node[2], node[3],
+             extent[0], extent[1], extent[2], extent[3]);
     bypass_heads = 0;
     bypass_late = 0;
     heads_predicted = 0;
     heads_undecided = 0;
     heads_behind_sink = 0;
+    heads_onward = 0;
+    heads_epoch_apart = 0;
+    heads_word_moved = 0;
+    heads_word_fresh = 0;
     peak_fill = 0;
     flits_read = 0;
     flits_sunk = 0;
@@ -2163,6 +2463,15 @@ module tb_input_port
     retreat_step = RetreatAllocate;
     once_records = 0;
     rounds_once = '{default: '{default: 0}};
+    dead_ports = '0;
+    dead_block = '0;
+    kill_at = -1;
+    dead_from = -1;
+    rounds_dead = '{default: '{default: 0}};
+    dead_asked = 0;
+    dead_unasked = 0;
+    dead_worm_left = 0;
+    dead_requests = 0;
     if (!$value$plusargs("once_kind=%s", once_kind)) once_kind = "both";
     tail_read_at = -1;
     port_down_at = -1;
@@ -2195,6 +2504,8 @@ module tb_input_port
         end
       end
 
+      word_before = neighbor_word;
+      if (!round_scenario() && rst_ni) move_neighbor_words();
       if (round_scenario() && rst_ni && (link_up || scenario == "cut_once")) step_round();
       drive_inputs();
       link_hist.push_back(link_up);
@@ -2262,6 +2573,15 @@ module tb_input_port
                    test_name, heads_predicted, bypass_late);
           $display("%s: %0d heads with the decode cycle undecided, %0d of them waiting behind a sink drop",
                    test_name, heads_undecided, heads_behind_sink);
+          $display("%s: %0d heads forwarded on network ports, %0d with an epoch other than the route epoch, %0d whose lookahead word changed before the read, %0d whose word was new in the cycle of the next-hop route",
+                   test_name, heads_onward, heads_epoch_apart, heads_word_moved, heads_word_fresh);
+          // A node in a corner forwards few heads, and then the counts are left unchecked
+          if (heads_onward >= 20) begin
+            check(heads_epoch_apart > 0, "no head was forwarded with an epoch other than the route epoch");
+            if (!round_scenario())
+              check(heads_word_moved > 0 && heads_word_fresh > 0,
+                    "no lookahead word changed between the next-hop route and the read, or in the cycle of the next-hop route");
+          end
           if (scenario == "full") check(peak_fill >= int'(Cfg.BufDepth) - 4, "the buffer was never nearly full");
           check(flits_read > 0, "no flit was forwarded");
           if (!round_scenario()) check(heads_predicted > 0, "the decode order model predicted no head");
@@ -2288,6 +2608,18 @@ module tb_input_port
             foreach (rounds_once[i, j])
               if (once_kind == "both" || (i == 1) == (once_kind == "poison"))
                 check(rounds_once[i][j] >= 5, "too few cut-once rounds of each kind");
+          end else if (scenario == "dead_neighbor") begin
+            $display("%s: dead rounds in idle, at the entry to draining and while labeling: pair %0d %0d %0d, lone %0d %0d %0d, worm %0d",
+                     test_name, rounds_dead[DeadPair][DeadInIdle], rounds_dead[DeadPair][DeadAtDrain],
+                     rounds_dead[DeadPair][DeadInLabeling], rounds_dead[DeadLone][DeadInIdle],
+                     rounds_dead[DeadLone][DeadAtDrain], rounds_dead[DeadLone][DeadInLabeling],
+                     rounds_dead[DeadWorm][DeadInIdle]);
+            $display("%s: %0d heads asked for the port before it died, %0d did not, %0d worms read flits after the death, %0d VC requests that left out a dead candidate",
+                     test_name, dead_asked, dead_unasked, dead_worm_left, dead_requests);
+            foreach (rounds_dead[k, w])
+              if (k != DeadWorm) check(rounds_dead[k][w] >= 5, "too few dead rounds of each kind");
+            check(rounds_dead[DeadWorm][DeadInIdle] >= 20 && dead_worm_left >= 15 && dead_asked >= 20 && dead_unasked >= 10 &&
+                  dead_requests >= 20, "too few dead rounds of each kind");
           end else if (scenario == "unused_port") begin
             $display("%s: %0d heads decoded with every candidate port out of use, %0d where the zero word gives another next-hop route",
                      test_name, rounds_unused, rounds_zero_differs);
