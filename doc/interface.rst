@@ -467,7 +467,7 @@ The join order is total but not transitive. Three or more parts that meet in a c
 Heads and epochs
 ----------------
 
-A forwarded head carries in its ``epoch`` field the epoch of the lookahead word its next-hop route was made from (see Sideband). That word describes the receiver, so the field is always one of the receiver's own epochs and is never newer than the labels that routed the head. A route to the local output carries ``route``.
+A forwarded head carries in its ``epoch`` field the epoch of the lookahead word its next-hop route was made from (see Sideband). That word describes the receiver, so the field is always one of the receiver's own epochs and is never newer than the labels that routed the head. A head ejected at the local port is delivered as it arrived (see Header).
 
 - Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
 - A head whose ``epoch`` is older than ``active`` when it is decoded, or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
