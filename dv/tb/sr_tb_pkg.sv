@@ -847,6 +847,35 @@ package sr_tb_pkg;
           end
         end
       end
+
+      // A router that leaves a flagged neighbor out of its rounds counts it
+      // unsafe but alive until it keeps a word of the epoch from it (Joining
+      // parts), so a removed neighbor that had not advertised the epoch when
+      // the head reached this router can still be alive in the word it was
+      // routed with. Unsafe and faulty clear the same usable bits.
+      begin
+        logic [MaxNetPorts-1:0] alive;
+        alive = epoch_map[header.epoch].alive(coords[next]);
+        for (int q = 1; q <= int'(num_net_ports); q++) begin
+          int unsigned far_id;
+          if (!mesh.exists(coords[next], sr_port_t'(q)) || fault_map.link_down(coords[next], sr_port_t'(q))) continue;
+          far_id = node_index(mesh.neighbor(coords[next], sr_port_t'(q)));
+          if (node_removed[far_id] && !advertised_before(far_id, header.epoch, packets[id].reached)) alive[q-1] = 1'b1;
+        end
+        if (alive != epoch_map[header.epoch].alive(coords[next]) &&
+            header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
+                                      route.plane, route.net, packets[id].ordered, route.suspect,
+                                      epoch_map[header.epoch].usable(coords[next]), alive,
+                                      int'(vc)))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // The router's words showed the epoch before the given cycle
+    function bit advertised_before(int unsigned node, sr_epoch_t epoch, longint limit);
+      foreach (run_epoch[node][r])
+        if (run_epoch[node][r] == epoch && run_first[node][r] < limit) return 1;
       return 0;
     endfunction
 

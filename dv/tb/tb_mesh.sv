@@ -119,6 +119,22 @@ module tb_mesh;
   int     removal_late_out = 0;
   int     removal_late_eject = 0;
 
+  // Sideband words logged on chosen ports, and a removed router whose pins
+  // must stay quiet once its completion was seen
+  typedef struct {
+    longint      cycle;
+    int unsigned node;
+    int unsigned port;
+    sr_sb_word_t word;
+  } word_entry_t;
+
+  bit          word_log_on = 0;
+  int unsigned word_log_node[$];
+  int unsigned word_log_port[$];
+  word_entry_t word_log[$];
+  int          gone_node = -1;
+  longint      gone_seen = -1;              // first cycle REMOVAL bit 1 was seen set
+
   // Flits on chosen output pins, the sideband words of one router, and every
   // record read by the agent
   typedef struct {
@@ -157,7 +173,8 @@ module tb_mesh;
     OpReadCount,
     OpReadHigh,
     OpReadLow,
-    OpReadIrq
+    OpReadIrq,
+    OpReadRemoval
   } apb_op_e;
 
   typedef struct {
@@ -478,6 +495,8 @@ module tb_mesh;
       end
       env.resolve_step();
       if (removal_node >= 0) removal_watch();
+      if (word_log_on) word_log_step();
+      if (gone_node >= 0) gone_watch();
       if (watch_on) pin_watch();
       agent_poll();
       for (int n = 0; n < node_count; n++) begin
@@ -607,6 +626,11 @@ module tb_mesh;
         reads_done[n]++;
       end
       OpReadEpoch: epoch_read(n, data);
+      OpReadRemoval:
+        if (data[1] && int'(n) == gone_node && gone_seen < 0) begin
+          gone_seen = cycle;
+          $display("router %s: REMOVAL bit 1 read set at cycle %0d", env.node_str(n), cycle);
+        end
       OpReadCount: begin
         record_expect[n] = data;
         record_read[n] = 0;
@@ -3503,6 +3527,690 @@ module tb_mesh;
     end
   endtask
 
+  // CASE STEPS AND WORD LOG
+
+  typedef enum int {
+    WordAny,
+    WordStable,
+    WordBehind,
+    WordRemoval,
+    WordSettled
+  } word_kind_e;
+
+  string  step_names [$];
+  longint step_cycles[$];
+
+  function automatic int step_add(string text);
+    step_names.push_back(text);
+    step_cycles.push_back(-1);
+    return step_names.size() - 1;
+  endfunction
+
+  function automatic void step_reached(int index, longint at);
+    if (step_cycles[index] < 0) step_cycles[index] = at;
+  endfunction
+
+  function automatic void steps_show(string name);
+    foreach (step_names[i])
+      if (step_cycles[i] >= 0) $display("%s: step %0d at cycle %0d: %s", name, i + 1, step_cycles[i], step_names[i]);
+      else $display("%s: step %0d NOT REACHED: %s", name, i + 1, step_names[i]);
+  endfunction
+
+  // A case that was not built fails here, so the test cannot pass without it
+  function automatic void steps_check(string name);
+    int unsigned missing;
+    string       first;
+    missing = 0;
+    first = "";
+    foreach (step_names[i])
+      if (step_cycles[i] < 0 && missing++ == 0) first = step_names[i];
+    if (missing != 0) begin
+      steps_show(name);
+      sr_tb_log::fail($sformatf("[case_steps] %s: %0d of %0d steps of the case not reached, first: %s", name, missing,
+                                step_names.size(), first));
+    end
+    $display("%s: all %0d steps of the case reached", name, step_names.size());
+    sr_tb_log::checks++;
+  endfunction
+
+  function automatic void steps_fail(string name, string reason);
+    steps_show(name);
+    sr_tb_log::fail($sformatf("[case_steps] %s: %s", name, reason));
+  endfunction
+
+  function automatic void word_log_step();
+    foreach (word_log_node[i])
+      if (sideband_out[word_log_node[i]][word_log_port[i]].valid)
+        word_log.push_back('{cycle, word_log_node[i], word_log_port[i],
+                             sideband_out[word_log_node[i]][word_log_port[i]].word});
+  endfunction
+
+  function automatic void log_words(int unsigned n, int unsigned p);
+    word_log_node.push_back(n);
+    word_log_port.push_back(p);
+    word_log_on = 1;
+  endfunction
+
+  // Last word router n sent on port (p + 1) up to the given cycle
+  function automatic longint word_before(int unsigned n, int unsigned p, longint at, output sr_sb_word_t word);
+    word = '0;
+    for (int i = word_log.size() - 1; i >= 0; i--)
+      if (word_log[i].node == n && word_log[i].port == p && word_log[i].cycle <= at) begin
+        word = word_log[i].word;
+        return word_log[i].cycle;
+      end
+    return -1;
+  endfunction
+
+  // First word of the epoch router n sent on port (p + 1) from the given cycle on
+  function automatic longint first_word(int unsigned n, int unsigned p, longint from, sr_epoch_t epoch,
+                                        word_kind_e kind, output sr_sb_word_t word);
+    word = '0;
+    foreach (word_log[i]) begin
+      sr_sb_word_t seen;
+      bit          match;
+      seen = word_log[i].word;
+      if (word_log[i].node != n || word_log[i].port != p || word_log[i].cycle < from || seen.epoch != epoch) continue;
+      case (kind)
+        WordStable:  match = int'(seen.stability) == int'(env.mesh.diameter);
+        WordBehind:  match = seen.behind;
+        WordRemoval: match = seen.removal;
+        WordSettled: match = seen.settled >= 1;
+        default:     match = 1;
+      endcase
+      if (match) begin
+        word = seen;
+        return word_log[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Nothing enters, leaves or is ejected at the removed router from the
+  // cycle after its completion was seen
+  function automatic void gone_watch();
+    if (gone_seen < 0 && removed_irq[gone_node]) begin
+      gone_seen = cycle;
+      $display("router %s: REMOVED interrupt seen at cycle %0d", env.node_str(gone_node), cycle);
+    end
+    if (gone_seen < 0 && cycle % 16 == 0 && apb_ops[gone_node].size() == 0)
+      apb_push(gone_node, OpReadRemoval, RegRemoval, '0);
+    if (gone_seen < 0 || cycle <= gone_seen) return;
+    for (int p = 0; p < int'(NumNetPorts); p++) begin
+      int unsigned id;
+      int unsigned index;
+      if (flit_in[gone_node][p].valid && link_up[gone_node][p]) begin
+        flit_id(flit_in[gone_node][p], id, index);
+        sr_tb_log::fail($sformatf("[after_removal] router %s: flit %0d of packet %0d arrives on port %0d at cycle %0d, REMOVAL bit 1 seen set at cycle %0d",
+                                  env.node_str(gone_node), index, id, p + 1, cycle, gone_seen));
+      end
+      if (flit_out[gone_node][p].valid && link_up[gone_node][p]) begin
+        flit_id(flit_out[gone_node][p], id, index);
+        sr_tb_log::fail($sformatf("[after_removal] router %s: flit %0d of packet %0d sent on port %0d at cycle %0d, REMOVAL bit 1 seen set at cycle %0d",
+                                  env.node_str(gone_node), index, id, p + 1, cycle, gone_seen));
+      end
+    end
+    for (int c = 0; c < 2; c++)
+      if (eject_valid[gone_node][c])
+        sr_tb_log::fail($sformatf("[after_removal] router %s: flit ejected on class %0d at cycle %0d, REMOVAL bit 1 seen set at cycle %0d",
+                                  env.node_str(gone_node), c, cycle, gone_seen));
+  endfunction
+
+  // Changes of epoch, stability count and behind in the words of router n on
+  // port (p + 1) between two cycles, one line per router
+  function automatic void words_show(string name, int unsigned n, int unsigned p, longint from, longint to);
+    string       text;
+    sr_sb_word_t last;
+    bit          any;
+    text = "";
+    any = 0;
+    last = '0;
+    foreach (word_log[i]) begin
+      sr_sb_word_t seen;
+      seen = word_log[i].word;
+      if (word_log[i].node != n || word_log[i].port != p || word_log[i].cycle < from || word_log[i].cycle > to) continue;
+      if (any && seen.epoch == last.epoch && seen.stability == last.stability && seen.behind == last.behind) continue;
+      text = {text, $sformatf(" %0d:%0d/%0d%s", word_log[i].cycle, seen.epoch, seen.stability, seen.behind ? "b" : "")};
+      last = seen;
+      any = 1;
+    end
+    $display("%s: words of %s on port %0d (cycle:epoch/count) %s", name, env.node_str(n), p + 1, text);
+  endfunction
+
+  // Every listed router runs epoch for 200 cycles in a row
+  task automatic wait_group(int unsigned nodes[$], sr_epoch_t epoch, longint budget, string what);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      bit running;
+      running = 1;
+      foreach (nodes[i]) if (run_epoch[nodes[i]] != epoch) running = 0;
+      if (running) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 200) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget) begin
+        int unsigned shown;
+        shown = 0;
+        foreach (nodes[i])
+          if (run_epoch[nodes[i]] != epoch && shown++ < 8)
+            $display("router %s runs epoch %0d, advertises %0d", env.node_str(nodes[i]), run_epoch[nodes[i]],
+                     env.advertised[nodes[i]]);
+        sr_tb_log::fail($sformatf("%s not running epoch %0d %0d cycles after cycle %0d", what, epoch, budget, start));
+      end
+      wait_cycles(1);
+    end
+  endtask
+
+  // Every listed router idle on one epoch, its words showing it, for 300 cycles
+  task automatic wait_group_settled(int unsigned nodes[$], longint budget, string what, output sr_epoch_t epoch);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      bit settled;
+      settled = 1;
+      epoch = run_epoch[nodes[0]];
+      foreach (nodes[i])
+        if (run_epoch[nodes[i]] != epoch || env.advertised[nodes[i]] != epoch || !env.calm_now[nodes[i]]) settled = 0;
+      if (settled) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 300) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget) sr_tb_log::fail($sformatf("%s not settled on one epoch %0d cycles after cycle %0d", what,
+                                                           budget, start));
+      wait_cycles(1);
+    end
+  endtask
+
+  // A worm from src holds its output VC at router, its source stopping after
+  // four flits, and a local head at router waits for the same VC
+  task automatic hold_drain(string name, int unsigned router, int unsigned src, int unsigned dst, int step,
+                            output int unsigned worm, output int unsigned local_head);
+    int unsigned slot;
+    longint      start;
+    slot = src * 2;
+    worm = env.add_packet(src, dst, 0, MaxFlits, 0);
+    start = cycle;
+    while (env.inject_index[slot] < 4 || env.inject_id[slot] != int'(worm)) begin
+      if (cycle - start > 2000) steps_fail(name, $sformatf("worm %0d not injected", worm));
+      wait_cycles(1);
+    end
+    env.inject_hold[slot] = 1;
+    wait_cycles(100);
+    local_head = env.add_packet(router, dst, 0, 2, 0);
+    wait_cycles(100);
+    $display("%s: worm %0d head at %s after %0d hops, x+ VC 1 of %s held by packet %0d, packet %0d at %s", name, worm,
+             env.node_str(env.packets[worm].at_node), env.packets[worm].hops, env.node_str(router),
+             env.sent_open[router * MaxNetPorts][1], local_head, env.node_str(env.packets[local_head].at_node));
+    if (env.sent_open[router * MaxNetPorts][1] == int'(worm) && env.packets[local_head].state == PacketInNetwork &&
+        env.packets[local_head].at_node == router)
+      step_reached(step, cycle);
+    else steps_fail(name, "the worm does not hold the x+ output VC with the local head waiting for it");
+  endtask
+
+  // FAR NEIGHBOR EIGHT PAST A TARGET SEVEN AHEAD
+
+  localparam int unsigned PortZPlus = 4;    // port index of z+, its port number less one
+  localparam int unsigned PortZMinus = 5;
+
+  function automatic bit epoch_fits(sr_epoch_t a);
+    sr_epoch_t last;
+    last = a + 4'd15;
+    return last[3];
+  endfunction
+
+  // The mesh is cut between z = 1 and z = 2. Router R of the lower part is
+  // held in draining seven epochs ahead of its active epoch A, and its z+
+  // link then comes up to a router of the upper part that labels A + 15 with
+  // its own target seven ahead of A + 8. Two heads for that router reach R
+  // from x- with z+ their only candidate, routed from R's stable word of
+  // A + 7 while R's x- neighbor still labels it. Once the worm's tail comes R
+  // must run its target and the parts must agree on one epoch.
+  task automatic test_seven_ahead_far(string name);
+    int unsigned router;
+    int unsigned upstream;
+    int unsigned west;
+    int unsigned above;
+    int unsigned dst;
+    int unsigned low_writer;
+    int unsigned high_writer;
+    int unsigned worm;
+    int unsigned local_head;
+    int unsigned heads[2];
+    int unsigned low_nodes[$];
+    int unsigned high_nodes[$];
+    int unsigned low_others[$];
+    int unsigned nodes[$];
+    int unsigned pair[$];
+    logic [31:0] values[$];
+    logic [31:0] low_value;
+    logic [31:0] high_value;
+    logic [31:0] override_value;
+    sr_epoch_t   active;
+    sr_epoch_t   low_epoch;
+    sr_epoch_t   high_epoch;
+    sr_sb_word_t word;
+    sr_route_t   routes[2];
+    sr_epoch_t   carried[2];
+    pin_flit_t   sent_flits[2];
+    bit          labeling[2];
+    bit          at_router[2];
+    longint      stable_at;
+    longint      word_cycle;
+    longint      up_at;
+    longint      start;
+    longint      arrived;
+    longint      took;
+    int          step_held;
+    int          step_writes;
+    int          step_above;
+    int          step_target;
+    int          step_behind;
+    int          step_routed;
+    int          step_only_z;
+    int          step_release;
+
+    router = node_at(1, 1, 1, 1);
+    upstream = node_at(1, 2, 1, 1);
+    west = node_at(0, 1, 1, 1);
+    above = node_at(1, 1, 2, 1);
+    dst = node_at(Radix - 1, 1, 1, 1);
+    low_writer = node_at(Radix - 1, Radix - 1, 1, Radix - 1);
+    high_writer = node_at(2, 1, 2, 1);
+    for (int n = 0; n < node_count; n++)
+      if (coord_of(n, 2) <= 1) low_nodes.push_back(n);
+      else high_nodes.push_back(n);
+    foreach (low_nodes[i]) if (low_nodes[i] != router) low_others.push_back(low_nodes[i]);
+    nodes.push_back(router);
+    pair.push_back(above);
+    pair.push_back(router);
+
+    step_held = step_add("a worm from y+ holds the x+ output VC of R and a local head H waits for it");
+    step_writes = step_add("six OVERRIDE writes: the lower part runs A + 1 to A + 6, R runs none");
+    step_above = step_add("the z+ neighbor labels A + 15 with active A + 8 when the z+ link rises");
+    step_target = step_add("R starts A + 7, seven ahead of its active epoch");
+    step_behind = step_add("R sets behind in its words of A + 7");
+    step_routed = step_add("F and G routed at the x- neighbor while it labels A + 7, after R's stable word of A + 7 reached it");
+    step_only_z = step_add("F reaches R with z+ its only candidate, G behind it in the same VC");
+    step_release = step_add("the worm's tail released once F and G reached R");
+
+    fault_start();
+    env.epoch_order_check = 1;
+    // Nothing moves on purpose while R drains, so the stall watchdog waits longer
+    env.stall_limit = 40000;
+
+    // CUT AND WORM PATH
+
+    foreach (low_nodes[i])
+      if (coord_of(low_nodes[i], 2) == 1) link_down(low_nodes[i], PortZPlus, cycle + 1, 0);
+    link_down(upstream, 0, cycle + 1, 2);
+    wait_cycles(20);
+    wait_group_settled(low_nodes, 6000, "lower part after the cut", low_epoch);
+    wait_group_settled(high_nodes, 6000, "upper part after the cut", high_epoch);
+
+    // EPOCHS OF THE PARTS
+
+    // Each write names a neighbor across the cut, so the labels stay those of the cut
+    low_value = '0;
+    high_value = '0;
+    for (int i = 0; !epoch_fits(low_epoch); i++) begin
+      if (i >= 16) sr_tb_log::fail($sformatf("%s: lower part not moved to a fitting epoch", name));
+      low_value[PortZPlus] = ~low_value[PortZPlus];
+      apb_push(low_writer, OpWrite, RegOverride, low_value);
+      low_epoch++;
+      wait_group(low_nodes, low_epoch, 6000, "lower part");
+    end
+    for (int i = 0; 4'(high_epoch - low_epoch) != 4'd8; i++) begin
+      if (i >= 16) sr_tb_log::fail($sformatf("%s: upper part not moved to A + 8", name));
+      high_value[PortZMinus] = ~high_value[PortZMinus];
+      apb_push(high_writer, OpWrite, RegOverride, high_value);
+      high_epoch++;
+      wait_group(high_nodes, high_epoch, 6000, "upper part");
+    end
+    active = low_epoch;
+    $display("%s: lower part runs A = %0d, upper part runs %0d at cycle %0d", name, active, high_epoch, cycle);
+
+    // R HELD SIX EPOCHS AHEAD
+
+    hold_drain(name, router, upstream, dst, step_held, worm, local_head);
+    log_words(router, 1);
+    log_words(west, 0);
+    override_value = '0;
+    for (int step = 1; step <= 6; step++) begin
+      override_value[3] = ~override_value[3];
+      apb_push(router, OpWrite, RegOverride, override_value);
+      start = cycle;
+      wait_group(low_others, active + sr_epoch_t'(step), 6000, "lower part without R");
+      $display("%s: %s runs epoch %0d from cycle %0d", name, env.node_str(west), run_epoch[west], run_cycle[west]);
+    end
+    words_show(name, router, 1, start, cycle);
+    words_show(name, west, 0, start, cycle);
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: router %s EPOCH %s after six writes", name, env.node_str(router), epoch_str(values[0]));
+    if (run_epoch[router] == active && values[0][3:0] == active && values[0][7:4] == active + 4'd6)
+      step_reached(step_writes, cycle);
+    else steps_fail(name, $sformatf("router %s runs or left its held epochs", env.node_str(router)));
+
+    // UPPER PART SEVEN AHEAD, THEN THE Z+ LINK
+
+    log_words(router, PortZPlus);
+    log_words(above, PortZMinus);
+    watch_pin(west, 0);
+    for (int step = 1; step <= 7; step++) begin
+      high_value[PortZMinus] = ~high_value[PortZMinus];
+      apb_push(high_writer, OpWrite, RegOverride, high_value);
+      start = cycle;
+      while (env.advertised[above] != active + sr_epoch_t'(8 + step)) begin
+        if (cycle - start > 400)
+          steps_fail(name, $sformatf("router %s never advertises epoch %0d", env.node_str(above), active + sr_epoch_t'(8 + step)));
+        wait_cycles(1);
+      end
+    end
+    up_at = cycle + 1;
+    link_up_again(router, PortZPlus, up_at, 0);
+    wait_cycles(2);
+    read_registers(pair, RegEpoch, values);
+    $display("%s: at the rise router %s EPOCH %s, router %s EPOCH %s", name, env.node_str(above), epoch_str(values[0]),
+             env.node_str(router), epoch_str(values[1]));
+    if (values[0][13:12] == 2'd1 && values[0][3:0] == active + 4'd8 && values[0][7:4] == active + 4'd15)
+      step_reached(step_above, up_at);
+
+    // F AND G FROM THE X- NEIGHBOR
+
+    // R's stable word of A + 7 on its x- pins, then one link and two cycles for the neighbor to take it
+    start = cycle;
+    stable_at = -1;
+    while (stable_at < 0) begin
+      if (cycle - start > 4000) steps_fail(name, "R never shows stable labels of A + 7");
+      next_cycle();
+      stable_at = first_word(router, 1, up_at, active + 4'd7, WordStable, word);
+    end
+    while (cycle < stable_at + Cfg.LinkLatency + 2) next_cycle();
+    for (int k = 0; k < 2; k++) heads[k] = env.add_packet(west, above, 0, 2, 0);
+    start = cycle;
+    at_router = '{0, 0};
+    while (!(at_router[0] && at_router[1])) begin
+      if (cycle - start > 2000) steps_fail(name, "F and G never reach R");
+      next_cycle();
+      for (int k = 0; k < 2; k++)
+        if (!at_router[k] && env.packets[heads[k]].at_node == router && env.packets[heads[k]].hops > 0) begin
+          at_router[k] = 1;
+          routes[k] = env.packets[heads[k]].route;
+          carried[k] = env.packets[heads[k]].epoch;
+          void'(sent_flit(west, 0, heads[k], 0, sent_flits[k]));
+          // The next-hop route is made in the cycle after the head is taken, and
+          // the word on the pins a cycle later shows the router in that cycle
+          void'(word_before(west, 0, env.packets[heads[k]].injected + 2, word));
+          labeling[k] = word.epoch == active + 4'd7 && int'(word.stability) < int'(env.mesh.diameter);
+        end
+    end
+    arrived = sent_flits[1].cycle + Cfg.LinkLatency;
+    for (int k = 0; k < 2; k++)
+      $display("%s: packet %0d (%s) taken at %s in cycle %0d, its neighbor %s labeling, sent to R in cycle %0d on VC %0d, route at R %s, epoch %0d",
+               name, heads[k], k ? "G" : "F", env.node_str(west), env.packets[heads[k]].injected, labeling[k] ? "still" : "no longer",
+               sent_flits[k].cycle, sent_flits[k].flit.vc, route_str(routes[k]), carried[k]);
+    if (labeling[0] && labeling[1]) step_reached(step_routed, env.packets[heads[1]].injected);
+    if (routes[0].cand_valid == 2'b01 && routes[0].cand_port[0] == sr_port_t'(PortZPlus + 1) &&
+        sent_flits[0].flit.vc == sent_flits[1].flit.vc && sent_flits[1].cycle > sent_flits[0].cycle)
+      step_reached(step_only_z, arrived);
+
+    // The worm's tail, then the worm and H leave
+    while (cycle < arrived + 2) next_cycle();
+    env.inject_hold[upstream * 2] = 0;
+    step_reached(step_release, cycle);
+    step_reached(step_target, first_word(router, 1, up_at, active + 4'd7, WordAny, word));
+    step_reached(step_behind, first_word(router, 1, up_at, active + 4'd7, WordBehind, word));
+    words_show(name, router, 1, up_at, cycle);
+    words_show(name, west, 0, up_at, cycle);
+    word_cycle = word_before(router, PortZPlus, cycle, word);
+    $display("%s: A = %0d, z+ link up in cycle %0d, R's stable word of A + 7 on its pins in cycle %0d, last word on z+ in cycle %0d epoch %0d behind %0d",
+             name, active, up_at, stable_at, word_cycle, word.epoch, word.behind);
+    word_cycle = word_before(above, PortZMinus, cycle, word);
+    $display("%s: last word of %s toward R in cycle %0d, epoch %0d stability %0d behind %0d", name,
+             env.node_str(above), word_cycle, word.epoch, word.stability, word.behind);
+    steps_show(name);
+
+    // EXPECTED OUTCOME
+
+    wait_epoch_bound(name, up_at, 3000, took);
+    wait_delivered(worm, 2000);
+    wait_delivered(local_head, 2000);
+    for (int k = 0; k < 2; k++) wait_delivered(heads[k], 2000);
+    epoch_labels_check(name);
+    fault_finish(name, nodes);
+    steps_check(name);
+  endtask
+
+  // NODE REMOVAL OF A FLAGGED ROUTER
+
+  // Heads sent toward the removed router from two cycles after the run, the
+  // earliest a head allocated in the cycle of the run is on the pins
+  function automatic void toward_check(string name, int unsigned n, int unsigned p, int unsigned gone, longint run);
+    foreach (watched[i])
+      if (watched[i].node == n && watched[i].port == p && watched[i].up && watched[i].flit.head &&
+          watched[i].cycle >= run + 2) begin
+        int unsigned id;
+        int unsigned index;
+        flit_id(watched[i].flit, id, index);
+        sr_tb_log::fail($sformatf("[after_removal] %s: router %s sends the head of packet %0d toward removed router %s in cycle %0d, it ran an epoch with the router removed in cycle %0d",
+                                  name, env.node_str(n), id, env.node_str(gone), watched[i].cycle, run));
+      end
+  endfunction
+
+  // Router R is held in draining by a local head behind a worm whose tail its
+  // source withholds, while seven OVERRIDE writes at its y- neighbor N take
+  // R's target seven ahead. R's removal is commanded with the seventh, so N
+  // runs that epoch with R removed. An eighth write makes N's epoch far for R,
+  // N leaves R out and shows it alive, and a packet P for R is routed at N's
+  // x- neighbor from those words. From N's run on no head may leave N toward
+  // R, and nothing may reach R once its completion is seen.
+  task automatic test_removal_flagged(string name);
+    int unsigned router;
+    int unsigned removed;
+    int unsigned west;
+    int unsigned worm_src;
+    int unsigned worm_dst;
+    int unsigned worm;
+    int unsigned local_head;
+    int unsigned packet;
+    int unsigned others[$];
+    int unsigned part[$];
+    int unsigned nodes[$];
+    int unsigned ends[$];
+    logic [31:0] values[$];
+    logic [31:0] override_value;
+    sr_epoch_t   base;
+    sr_epoch_t   carried;
+    sr_sb_word_t word;
+    sr_route_t   route;
+    longint      start;
+    longint      eighth;
+    longint      release_at;
+    longint      run;
+    longint      rerun;
+    longint      word_cycle;
+    longint      arrive;
+    longint      took;
+    int          step_held;
+    int          step_target;
+    int          step_removal;
+    int          step_run;
+    int          step_behind;
+    int          step_alive;
+    int          step_routed;
+    int          step_after;
+    int          step_catch_up;
+    int          step_rerun;
+
+    router = node_at(1, 1, 1, 1);
+    removed = neighbor_of(router, 2);
+    west = neighbor_of(router, 1);
+    worm_src = neighbor_of(removed, 1);
+    worm_dst = node_at(Radix - 1, 2, 1, 1);
+    for (int n = 0; n < node_count; n++) begin
+      bit next_to;
+      next_to = 0;
+      for (int p = 0; p < int'(NumNetPorts); p++)
+        if (port_exists(removed, p) && neighbor_of(removed, p) == n) next_to = 1;
+      if (n != int'(removed)) others.push_back(n);
+      if (n != int'(removed) && !next_to) part.push_back(n);
+    end
+    nodes.push_back(removed);
+    ends.push_back(router);
+    ends.push_back(removed);
+
+    // The worm and H leave R on x+ alone
+    route = env.mesh.route_at(node_coords(removed), PortLocal, 1'b0, 1'b1, node_coords(worm_dst), 2'd0, NetInc, 1'b0,
+                              1'b0);
+    `SR_CHECK(route.cand_valid == 2'b01 && route.cand_port[0] == sr_port_t'(1),
+              $sformatf("%s: route at %s for %s is %s, not x+ alone", name, env.node_str(removed),
+                        env.node_str(worm_dst), route_str(route)));
+
+    step_held = step_add("a worm holds the x+ output VC of R and a local head H waits for it");
+    step_target = step_add("N's part runs X + 1 to X + 7 while R runs none, R's target X + 7");
+    step_removal = step_add("R's words of X + 7 advertise removal");
+    step_run = step_add("N runs X + 7 with R removed in cycle r, y+ bit of alive clear");
+    step_behind = step_add("the eighth write: X + 8 is far for R, which sets behind");
+    step_alive = step_add("N shows stable labels of X + 8 with R alive, does not drain, and its x- neighbor runs X + 8");
+    step_routed = step_add("P routed at the x- neighbor with y+ its only candidate at N, epoch X + 8");
+    step_after = step_add("P arrives at N on x- after r while N leaves R out");
+    step_catch_up = step_add("R runs X + 7 and starts X + 8 with removal");
+    step_rerun = step_add("N runs the epoch it labels once R caught up, with R removed");
+
+    fault_start();
+    // Nothing moves on purpose while R drains, so the stall watchdog waits longer
+    env.stall_limit = 40000;
+    base = run_epoch[router];
+    log_words(router, 2);
+    log_words(removed, 3);
+    watch_pin(router, 2);
+
+    // R HELD, SEVEN WRITES AT N
+
+    hold_drain(name, removed, worm_src, worm_dst, step_held, worm, local_head);
+    override_value = '0;
+    for (int step = 1; step <= 7; step++) begin
+      override_value[PortZMinus] = ~override_value[PortZMinus];
+
+      // The removal command and the seventh write reach both routers in one cycle
+      if (step == 7) begin
+        while (apb_ops[router].size() != 0 || apb_ops[removed].size() != 0) wait_cycles(1);
+        env.node_removing(removed);
+        env.set_node_removed(removed, 1'b1);
+        apb_push(removed, OpWrite, RegRemoval, 32'h1);
+        gone_node = removed;
+        $display("%s: removal of router %s commanded at cycle %0d", name, env.node_str(removed), cycle);
+      end
+      apb_push(router, OpWrite, RegOverride, override_value);
+      wait_group(others, base + sr_epoch_t'(step), 6000, "every router but R");
+    end
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: router %s EPOCH %s after seven writes", name, env.node_str(removed), epoch_str(values[0]));
+    if (run_epoch[removed] == base && values[0][3:0] == base && values[0][7:4] == base + 4'd7)
+      step_reached(step_target, cycle);
+    step_reached(step_removal, first_word(removed, 3, 0, base + 4'd7, WordRemoval, word));
+
+    // The word built in the cycle after the run is the first with settled set
+    word_cycle = first_word(router, 2, 0, base + 4'd7, WordSettled, word);
+    run = word_cycle - 2;
+    if (word_cycle >= 0 && !word.alive[2] && !word.toward) step_reached(step_run, run);
+    else steps_fail(name, $sformatf("router %s never runs X + 7 with R removed", env.node_str(router)));
+
+    // EIGHTH WRITE
+
+    override_value[PortZMinus] = ~override_value[PortZMinus];
+    apb_push(router, OpWrite, RegOverride, override_value);
+    eighth = cycle;
+    wait_group(part, base + 4'd8, 8000, "routers not next to R");
+    step_reached(step_behind, first_word(removed, 3, eighth, base + 4'd7, WordBehind, word));
+    word_cycle = first_word(router, 2, eighth, base + 4'd8, WordStable, word);
+    read_registers(ends, RegEpoch, values);
+    $display("%s: router %s EPOCH %s, router %s EPOCH %s, stable word of N in cycle %0d with alive %b", name,
+             env.node_str(router), epoch_str(values[0]), env.node_str(removed), epoch_str(values[1]), word_cycle,
+             word.alive);
+    if (word_cycle >= 0 && word.alive[2] && values[0][13:12] == 2'd1 && values[0][7:4] == base + 4'd8 &&
+        run_epoch[west] == base + 4'd8)
+      step_reached(step_alive, cycle);
+
+    // P FROM THE X- NEIGHBOR
+
+    watch_pin(west, 0);
+    packet = env.add_packet(west, removed, 1'b0, 2, 1'b0);
+    start = cycle;
+    while (sent_at(west, 0, packet, 0) < 0) begin
+      if (cycle - start > 2000) steps_fail(name, "P never leaves the x- neighbor");
+      next_cycle();
+    end
+    arrive = sent_at(west, 0, packet, 0) + Cfg.LinkLatency;
+    route = env.packets[packet].route;
+    carried = env.packets[packet].epoch;
+    $display("%s: P = packet %0d taken at %s in cycle %0d, arrives at N in cycle %0d, route at N %s, epoch %0d", name,
+             packet, env.node_str(west), env.packets[packet].injected, arrive, route_str(route), carried);
+    if (route.cand_valid == 2'b01 && route.cand_port[0] == sr_port_t'(3) && carried == base + 4'd8)
+      step_reached(step_routed, env.packets[packet].injected);
+    void'(word_before(removed, 3, arrive, word));
+    if (arrive > run && word.behind) step_reached(step_after, arrive);
+
+    // P meets N's candidate toward R while R is still held
+    start = cycle;
+    while (cycle - start < 300) begin
+      next_cycle();
+      toward_check(name, router, 2, removed, run);
+    end
+
+    // R CATCHES UP
+
+    env.inject_hold[worm_src * 2] = 0;
+    release_at = cycle;
+    start = cycle;
+    rerun = -1;
+    while (rerun < 0) begin
+      if (cycle - start > 6000) steps_fail(name, "N never runs an epoch after R caught up");
+      next_cycle();
+      toward_check(name, router, 2, removed, run);
+      foreach (word_log[i])
+        if (word_log[i].node == router && word_log[i].port == 2 && word_log[i].cycle >= release_at &&
+            word_log[i].word.settled >= 1 && word_log[i].word.epoch != base + 4'd7) begin
+          word = word_log[i].word;
+          rerun = word_log[i].cycle - 2;
+          break;
+        end
+    end
+    if (!word.alive[2]) step_reached(step_rerun, rerun);
+    $display("%s: worm's tail released in cycle %0d, N runs epoch %0d in cycle %0d by its words", name, release_at,
+             word.epoch, rerun);
+    step_reached(step_catch_up, first_word(removed, 3, release_at, base + 4'd8, WordRemoval, word));
+    steps_show(name);
+
+    // EXPECTED OUTCOME
+
+    start = cycle;
+    while (cycle - start < 3000 && !env.packets[packet].sunk) begin
+      next_cycle();
+      toward_check(name, router, 2, removed, run);
+    end
+    wait_epoch(20000, took);
+    wait_cycles(500);
+    toward_check(name, router, 2, removed, run);
+    fault_finish(name, ends);
+    $display("%s: REMOVAL bit 1 seen set at cycle %0d, P %s", name, gone_seen,
+             env.packets[packet].sunk ? "sunk with a routing-failure record" : "not sunk");
+    `SR_CHECK(gone_seen >= 0, $sformatf("%s: REMOVAL bit 1 of %s never seen set", name, env.node_str(removed)));
+    if (!env.packets[packet].sunk)
+      sr_tb_log::fail($sformatf("[after_removal] %s: P (packet %0d) was not sent toward R before the run and has no routing-failure record",
+                                name, packet));
+    sr_tb_log::checks++;
+    steps_check(name);
+  endtask
+
   // MAIN
 
   initial begin
@@ -3576,6 +4284,8 @@ module tb_mesh;
       "cut_record_poisoned": test_cut_record_poisoned(test_name);
       "link_flap_burst":    test_link_flap_burst(test_name);
       "far_epoch_drain":    test_far_epoch_drain(test_name);
+      "seven_ahead_far":    test_seven_ahead_far(test_name);
+      "removal_flagged":    test_removal_flagged(test_name);
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
