@@ -609,22 +609,35 @@ Several output ports that fall within a few cycles can catch more unsent tails o
 Protocol model
 --------------
 
-Two rumur models are run by ``make model``, outside CI. Each run must finish within five minutes, so both are cut down.
+Two rumur models are run by ``make model``, outside CI, one after the other on two threads. Each run must finish within five minutes, so both are cut down. The figures below are from ``make model``. Its times were taken on a shared machine under load.
 
-===========================  =========================================================================  ========  ======
-model                        size and scope                                                              states    result
-===========================  =========================================================================  ========  ======
-``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        69,612    no error
-                             two parts 8 or 9 epochs apart joined by one link, or a fault and
-                             the link back up at a router seven ahead whose drain is held
-``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   no error
-===========================  =========================================================================  ========  ======
+===========================  =========================================================================  ========  ======  ========
+model                        size and scope                                                              states    time    result
+===========================  =========================================================================  ========  ======  ========
+``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        76,789    65 s    no error
+                             two parts 8 or 9 epochs apart joined by one link, a fault and the
+                             link back up at a router seven ahead whose drain is held, or a
+                             removal at a router seven ahead whose drain is held
+``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   145 s   no error
+===========================  =========================================================================  ========  ======  ========
 
-The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1) and removals of those nodes. The far end sees a change 0, 1, 4 or 12 cycles late.
+The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It also checks that every forwarded head carries an epoch that is not newer than the target of its receiver, so the receiver can order it against its own, and that no head enters a removed node once its removal is complete. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1), removals of those nodes and, in the removal run, the removal of (1,1,2). The far end sees a change 0, 1, 4 or 12 cycles late.
 
-The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out. Heads carry the sender's route epoch, and the lookahead words that routes are made from are not modeled.
+Heads are counts at their routers and carry no route, except the one head of the removal run. In the fault and join runs one head moves across one link, the held runs also move the head that waits for the held port, and the removal run moves its head across two links. A move allocates, sends and delivers the head in one cycle, so no flit is ever on a link or in an output register, and no head waits unsent after its allocation while its receiver moves on (see Heads and epochs). Lookahead words are modeled only on the ports where heads move:
 
-The seven-ahead runs start with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it, or the epoch five after it. The model has no head routes, so the old-epoch head queued behind a head for the z+ port is modeled as a drain held until the z+ link of (0,1,1) has fallen and the port is in use again. The port is in use once a word arrives that shows stable labels of the route epoch or a newer one, once the last stable word on the port is of the route epoch or a newer one (which stands for its refresh), or in draining once the kept word of the target shows a count of at least the diameter minus one. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. These runs check the same properties as the join runs, with the bound of 200 cycles. The last join run is the first one, with the z = 0 layer 8 epochs after the rest, and the drain of (0,0,0) held in the same way until its seam port is in use. The seam trigger puts the winning epoch exactly eight after the losing target there, so the losing router must step before it can drain. The held case that this version does not resolve (Joining parts) is left out of the runs: with the rest at the epoch six after the target of (0,1,1), the fault and the link back up take its z+ neighbor to eight after that target, and (0,1,1) drains for good. The model carries no head routes and no lookahead words, so it does not check the epoch that heads carry across a flagged port, and in these runs the labels are compared with the fixpoint only once every router has settled.
+- every port of (0,0,1) and (0,1,1) in the fault and join runs,
+- the seam port of (0,0,0) in the held join run and the z+ port of (0,1,1) in the seven-ahead runs,
+- the y+ port of (0,0,2) and the x+ port of (0,1,2), on the path of the head in the removal run.
+
+On such a port the lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels and was far, of the route epoch or of a newer one when it arrived. The last stable word is judged again in every cycle, which stands for its refresh. A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The model keeps a removal flag with the kept words of the active and the target epoch, so a neighbor counts as not removed in an epoch until its word of that epoch is kept. An ``alive`` bit is otherwise set while the link is up. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode.
+
+The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out.
+
+The seven-ahead runs start with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it, or the epoch five or six after it. A head at (0,1,1) waits for the z+ port, and an old-epoch head behind it holds the drain. The waiting head leaves once the z+ link has fallen and the port is in use again, and it enters the z+ neighbor with the epoch of the port's lookahead word. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. These runs check the same properties as the join runs, with the bound of 200 cycles. With the rest at the epoch six after the target, the fault and the link back up take the z+ neighbor to eight after that target, where (0,1,1) cannot step. Its z+ port then comes into use on the neighbor's stable far words, and the head carries the neighbor's own epoch across. The last join run is the first one, with the z = 0 layer 8 epochs after the rest, and a head at (0,0,0) that waits in the same way for the seam port. The seam trigger puts the winning epoch exactly eight after the losing target there, so the losing router must step before it can drain. In these runs the labels are compared with the fixpoint only once every router has settled.
+
+The removal run starts with (1,1,2) draining an epoch seven after its active one, with its removal command set and its drain held, while every other router has run that epoch with (1,1,2) removed. No label of the mesh depends on (1,1,2), so its catching up starts no relabel. The two events, in either order, are the fall of the link from (0,0,1) to (1,0,1), seen 0, 1, 4 or 12 cycles late at the far end, and the end of the hold. The fall starts an epoch that is far for (1,1,2), which then sets ``behind``, and its neighbor (0,1,2) leaves it out of its rounds. In any cycle in which the lookahead word of (0,0,2) for (0,1,2) shows (1,1,2) alive, (0,0,2) can route one head for (1,1,2) over (0,1,2), and it sends the head in any later cycle. At (0,1,2) the head is re-routed by the rules of Heads and epochs and is dropped once a re-route no longer names (1,1,2). The run checks the properties of the join runs and that no head enters (1,1,2) once its removal is complete.
+
+The model takes a removal as complete in the first cycle in which the node is idle in an epoch started while the command was set, holds no trigger and no head, sees every link in its present state, and has received from every live neighbor a word of its active epoch sent in idle, that is with a ``settled`` count of at least 1. It leaves out ``toward``, the output ports, the eject queues and the records, because no flit is ever on a link in the model, and it counts a word in the cycle it is received rather than two cycles later. The fault run checks the same property for removals of (0,0,1) and (0,1,1), but each of them holds a head at the start and the run moves only one head, so no head can enter a removed node there after it is empty.
 
 The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 

@@ -2,7 +2,8 @@
 set -u
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
-build="$root/build/model"
+build="${SR_BUILD_DIR:-$root/build}/model"
+threads="${SR_JOBS:-2}"
 limit=300
 status=0
 
@@ -16,7 +17,7 @@ mkdir -p "$build"
 
 for model in sr_epoch_messages sr_epoch_pipeline; do
   log="$build/$model.log"
-  if ! rumur --deadlock-detection off --set-capacity 1000000000 \
+  if ! rumur --threads "$threads" --deadlock-detection off --set-capacity 1000000000 \
        --output "$build/$model.c" "$root/model/$model.m"; then
     echo "$model: rumur failed"
     status=1

@@ -8,9 +8,9 @@ const
   EPOCHS: 16;           -- 4-bit epoch
   HALF: 8;
   START_EPOCH: 14;      -- wraps during the run
-  EVENTS: 2;            -- a fault, then the link back up
+  EVENTS: 2;            -- outside events of a run, such as a fault and the link back up
   MOVES: 1;             -- head forwards between routers
-  MAX_HEADS: 2;
+  MAX_HEADS: 3;         -- one more for the head that leaves a held port
   LOG_SIZE: 4;
   LATE_MAX: 12;         -- far end of a link sees the change this many cycles late
   SETTLE: 80;           -- cycles from the last event to every router running its epoch
@@ -34,11 +34,19 @@ type
     count: Count;
     removed: boolean;
     behind: boolean;                  -- outside idle with a far port
+    settled: boolean;                 -- idle, settled count at least 1
+    node_alive: boolean;              -- alive bit toward the removed node, set only in the watched word
   end;
 
   Kept: record
     unsafe: Labels;
     count: Count;
+    node_alive: boolean;
+  end;
+
+  Look: record                        -- a lookahead word
+    epoch: Epoch;
+    node_alive: boolean;
   end;
 
   Router: record
@@ -52,7 +60,8 @@ type
     fresh: array [Port] of boolean;
     kept_new: array [Port] of Kept;
     kept_active: array [Port] of Labels;
-    neighbor_removed: array [Port] of boolean;
+    neighbor_removed: array [Port] of boolean;  -- in the kept word of the target
+    active_removed: array [Port] of boolean;    -- in the kept word of the active epoch
     pending: array [Port] of boolean;
     link_up: array [Port] of boolean;
     old_heads: Heads;                 -- drain count
@@ -62,6 +71,12 @@ type
     far: array [Port] of Epoch;       -- far word heard on the port, else undefined
     behind_word: array [Port] of Epoch;  -- epoch of a flagged word heard on the port, else undefined
     flagged: boolean;                 -- behind flag of the last word built
+    look: array [Port] of Look;       -- lookahead word by the second rule, watched ports only
+    recent: array [Port] of Look;     -- last word on the port when it showed stable labels
+    kept_look: array [Port] of Look;  -- kept word of the active epoch when it shows stable labels
+    heard: array [Port] of Epoch;     -- epoch of the last settled word, removed routers only
+    removal_epoch: Epoch;             -- first epoch started with the removal command set
+    complete: boolean;                -- removal complete
   end;
 
   TriggerEntry: record
@@ -76,6 +91,7 @@ type
 
   LinkSite: 0..4;       -- site 4 only during a join
   Skew: 0..3;
+  Mode: 0..10;
 
 -- STATE
 var
@@ -95,11 +111,18 @@ var
   join: boolean;                                  -- the z = 0 layer is cut off and joins
   join_fault: boolean;                            -- a link of the losing part may still fail
   ahead_run: boolean;                             -- a router seven ahead drains on a held port
+  removal_run: boolean;                           -- the router seven ahead is being removed
+  mode: Mode;
   hold_node: Node;                                -- drain held there, else undefined
-  hold_port: Port;
+  hold_port: Port;                                -- head waiting there, undefined when the hold ends as an event
   hold_fallen: boolean;                           -- the held port's link has fallen
-  hold_used: boolean;                             -- the held port is in use
-  hold_word: Epoch;                               -- last stable word on the held port, else undefined
+  probe_at: Node;                                 -- head bound for the removed node, else undefined
+  probe_tag: Epoch;
+  probe_names: boolean;                           -- its route names the removed node
+  probe_stale: boolean;                           -- decoded older than active, waits for a re-route
+  probe_sent: boolean;                            -- it has been routed once
+  late_head: boolean;                             -- a head entered a removed node after completion
+  unordered_head: boolean;                        -- a head arrived newer than the target there
 
 -- MESH
 function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
@@ -182,6 +205,26 @@ begin
   return n = node_at(0, 0, 1) | n = node_at(0, 1, 1);
 end;
 
+-- removal run: (1,1,2) is removed, (0,1,2) leaves it out, and (0,0,2) routes a head toward
+-- it over (0,1,2). No label depends on (1,1,2), so its catching up starts no relabel.
+function removed_node(): Node; begin return node_at(1, 1, 2); end;
+function near_node(): Node; begin return node_at(0, 1, 2); end;
+function near_port(): Port; begin return 0; end;
+function upstream_node(): Node; begin return node_at(0, 0, 2); end;
+function upstream_port(): Port; begin return 2; end;
+
+-- ports whose lookahead word is modeled, where heads move
+function watched(n: Node; p: Port): boolean;
+begin
+  if removal_run then
+    return (n = near_node() & p = near_port()) | (n = upstream_node() & p = upstream_port());
+  elsif ahead_run then
+    return n = node_at(0, 1, 1) & p = 4;
+  else
+    return n = node_at(0, 0, 1) | n = node_at(0, 1, 1) | (mode = 7 & n = node_at(0, 0, 0) & p = 4);
+  endif;
+end;
+
 
 -- EPOCH ARITHMETIC
 function distance(a: Epoch; b: Epoch): 0..EPOCHS-1;
@@ -248,6 +291,78 @@ begin
   if router[n].phase = Drain then return router[n].epoch; else return router[n].active; endif;
 end;
 
+-- LOOKAHEAD WORDS
+-- the kept word of the route epoch, when it shows stable labels, or in draining a count
+-- of at least the diameter minus one
+function kept_route_word(n: Node; p: Port): Look;
+var word: Look;
+begin
+  undefine word;
+  if router[n].phase = Drain then
+    if !isundefined(router[n].kept_new[p].count) then
+      if router[n].kept_new[p].count + 1 >= DIAMETER then
+        word.epoch := router[n].epoch;
+        word.node_alive := router[n].kept_new[p].node_alive;
+      endif;
+    endif;
+  else
+    word := router[n].kept_look[p];
+  endif;
+  return word;
+end;
+
+function lookahead(n: Node; p: Port): Look;
+var word: Look;
+begin
+  word := kept_route_word(n, p);
+  if isundefined(word.epoch) then word := router[n].look[p]; endif;
+  return word;
+end;
+
+function in_use(n: Node; p: Port): boolean;
+var word: Look;
+begin
+  if !watched(n, p) | !router[n].link_up[p] then return false; endif;
+  word := lookahead(n, p);
+  return !isundefined(word.epoch);
+end;
+
+-- the lookahead word shows the removed node alive
+function shows_alive(n: Node; p: Port): boolean;
+var word: Look;
+begin
+  word := lookahead(n, p);
+  return !isundefined(word.node_alive) & word.node_alive;
+end;
+
+-- a stable word is taken when far, judged first, or of the route epoch or a newer one
+function takes_word(n: Node; e: Epoch): boolean;
+begin
+  return is_far(n, e) | e = route_epoch(n) | newer(e, route_epoch(n));
+end;
+
+-- a forwarded head carries the epoch of the lookahead word its next-hop route was made from
+function head_tag(n: Node; p: Port): Epoch;
+var word: Look;
+begin
+  word := lookahead(n, p);
+  return word.epoch;
+end;
+
+-- alive bit of port p in the router's word of the active or the target epoch
+function alive_bit(n: Node; p: Port; active_word: boolean): boolean;
+begin
+  if !router[n].link_up[p] then return false; endif;
+  if active_word then return !router[n].active_removed[p]; endif;
+  return !router[n].neighbor_removed[p];
+end;
+
+-- a candidate toward a neighbor dead in the route epoch counts as down
+function counts_down(n: Node; p: Port): boolean;
+begin
+  return !alive_bit(n, p, router[n].phase != Drain);
+end;
+
 -- PN RULE
 function pn_unsafe(self_removed: boolean; bad: PortFlags; s: Sub): boolean;
 begin
@@ -307,6 +422,8 @@ begin
   w.epoch := router[n].epoch;
   w.removed := router[n].removed;
   w.behind := router[n].phase != Idle & exists p: Port do router[n].link_up[p] & !isundefined(router[n].far[p]) endexists;
+  w.settled := router[n].phase = Idle;
+  w.node_alive := removal_run & n = near_node() & alive_bit(n, near_port(), router[n].phase = Idle);
   if router[n].phase = Idle then
     w.unsafe := router[n].act;
     w.count := DIAMETER;
@@ -440,6 +557,7 @@ begin
   for p: Port do
     router[n].fresh[p] := false;
     undefine router[n].kept_new[p];
+    router[n].neighbor_removed[p] := false;
   endfor;
   router[n].shadow := own_labels(n);
   mark_pending(n);
@@ -480,13 +598,14 @@ begin
   router[n].link_up[p] := alive[n][p];
   router[n].pending[p] := alive[n][p];
   router[n].neighbor_removed[p] := false;
+  router[n].active_removed[p] := false;
   undefine router[n].far[p];
   undefine router[n].behind_word[p];
-  if holds(n) & p = hold_port then
-    hold_used := false;
-    undefine hold_word;
-    if !alive[n][p] then hold_fallen := true; endif;
-  endif;
+  undefine router[n].look[p];
+  undefine router[n].recent[p];
+  undefine router[n].kept_look[p];
+  undefine router[n].heard[p];
+  if holds(n) & p = hold_port & !alive[n][p] then hold_fallen := true; endif;
   if !alive[n][p] then
     undefine router[n].kept_active[p];
     if park then
@@ -530,12 +649,20 @@ begin
   undefine inbox[n][p];
   if !router[n].link_up[p] then return; endif;   -- link controller drops it
 
-  -- a stable word of the route epoch or a newer one puts the port in use
-  if holds(n) & p = hold_port then
-    if w.count = DIAMETER then hold_word := w.epoch; else undefine hold_word; endif;
-    if w.count = DIAMETER & (w.epoch = route_epoch(n) | newer(w.epoch, route_epoch(n))) then
-      hold_used := true;
+  if router[n].removed then
+    if w.settled then router[n].heard[p] := w.epoch; else undefine router[n].heard[p]; endif;
+  endif;
+
+  -- lookahead words, judged against the epoch state before the word acts
+  if watched(n, p) then
+    if w.count = DIAMETER then
+      router[n].recent[p].epoch := w.epoch;
+      router[n].recent[p].node_alive := w.node_alive;
+      if takes_word(n, w.epoch) then router[n].look[p] := router[n].recent[p]; endif;
+    else
+      undefine router[n].recent[p];
     endif;
+    if w.epoch = router[n].active then router[n].kept_look[p] := router[n].recent[p]; endif;
   endif;
 
   if w.behind then router[n].behind_word[p] := w.epoch; else undefine router[n].behind_word[p]; endif;
@@ -553,9 +680,6 @@ begin
     return;
   endif;
 
-  changed := w.removed & !router[n].neighbor_removed[p];
-  router[n].neighbor_removed[p] := router[n].neighbor_removed[p] | w.removed;
-
   -- a word of the active epoch that differs from the one run with starts a relabel,
   -- a port left out of the run counting as safe
   if router[n].phase = Idle then
@@ -565,13 +689,17 @@ begin
     else
       previous := router[n].kept_active[p];
     endif;
-    if changed | previous != w.unsafe then
+    if w.removed != router[n].active_removed[p] | previous != w.unsafe then
       assert relaxed() "neighbor labels changed in an epoch already run";
       router[n].kept_active[p] := w.unsafe;
+      router[n].active_removed[p] := w.removed;
       start_epoch(n, (router[n].epoch + 1) % EPOCHS);
     endif;
     return;
   endif;
+
+  changed := w.removed != router[n].neighbor_removed[p];
+  router[n].neighbor_removed[p] := w.removed;
 
   if isundefined(router[n].kept_new[p].count) then
     for s: Sub do previous[s] := false; endfor;
@@ -581,6 +709,7 @@ begin
   changed := changed | previous != w.unsafe;
   router[n].kept_new[p].unsafe := w.unsafe;
   router[n].kept_new[p].count := w.count;
+  router[n].kept_new[p].node_alive := w.node_alive;
   router[n].fresh[p] := true;
 
   labels := own_labels(n);
@@ -609,6 +738,22 @@ begin
     else
       router[n].kept_active[p] := router[n].kept_new[p].unsafe;
     endif;
+    router[n].active_removed[p] := router[n].neighbor_removed[p];
+
+    -- a kept word that was the lookahead word in draining stays one
+    if watched(n, p) then
+      undefine router[n].kept_look[p];
+      if !isundefined(router[n].kept_new[p].count) then
+        if router[n].kept_new[p].count + 1 >= DIAMETER then
+          router[n].look[p].epoch := router[n].epoch;
+          router[n].look[p].node_alive := router[n].kept_new[p].node_alive;
+        endif;
+        if router[n].kept_new[p].count = DIAMETER then router[n].kept_look[p] := router[n].look[p]; endif;
+      endif;
+    endif;
+
+    -- the word changes with the settled count, and only a removed neighbor reads it
+    if router[n].link_up[p] & router[n].active_removed[p] then router[n].pending[p] := true; endif;
   endfor;
   router[n].phase := Idle;
   undefine router[n].shadow;
@@ -621,8 +766,16 @@ begin
   endif;
 end;
 
+-- the receiver orders the epoch a head carries against its own
+procedure check_arrival(n: Node; tag: Epoch);
+begin
+  if router[n].complete then late_head := true; endif;
+  if !not_newer(tag, router[n].epoch) then unordered_head := true; endif;
+end;
+
 procedure head_arrives(n: Node; tag: Epoch);
 begin
+  check_arrival(n, tag);
   if tag = router[n].epoch | newer(tag, router[n].epoch) then
     router[n].new_heads := router[n].new_heads + 1;
   elsif router[n].phase = Idle then
@@ -701,10 +854,66 @@ begin
   endfor;
 end;
 
--- the drain is held until the held port has fallen and is in use again
-function drain_held(n: Node): boolean;
+-- a lookahead word by the first rule stays the port's lookahead word, and the refresh of the
+-- last stable word is judged again
+procedure refresh_looks(n: Node);
+var word: Look;
 begin
-  return holds(n) & !(hold_fallen & router[n].link_up[hold_port] & hold_used);
+  for p: Port do
+    if watched(n, p) & router[n].link_up[p] then
+      word := kept_route_word(n, p);
+      if !isundefined(word.epoch) then
+        router[n].look[p] := word;
+      elsif !isundefined(router[n].recent[p].epoch) then
+        if takes_word(n, router[n].recent[p].epoch) then router[n].look[p] := router[n].recent[p]; endif;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- the head waiting for the held port leaves once the port has fallen and is in use again,
+-- and the old-epoch head behind it reaches the front
+procedure cross_held_port(n: Node);
+var
+  m: Node;
+  q: Port;
+begin
+  m := neighbor(n, hold_port);
+  q := opposite(hold_port);
+  if hold_fallen & in_use(n, hold_port) & !counts_down(n, hold_port) & alive[n][hold_port] &
+     router[m].link_up[q] then
+    head_arrives(m, head_tag(n, hold_port));
+    undefine hold_node;
+    undefine hold_port;
+    hold_fallen := false;
+  endif;
+end;
+
+-- the head bound for the removed node waits at the near router while its candidate is down,
+-- and is re-routed there from the router's own word in draining or idle
+procedure probe_waits(n: Node);
+begin
+  if router[n].phase = Labeling then return; endif;
+  if probe_stale | (router[n].phase = Drain & newer(router[n].epoch, probe_tag)) |
+     !in_use(n, near_port()) | counts_down(n, near_port()) then
+    probe_names := alive_bit(n, near_port(), router[n].phase = Idle);
+    probe_tag := route_epoch(n);
+    probe_stale := false;
+    if !probe_names then undefine probe_at; endif;    -- routed around it or sunk
+  endif;
+end;
+
+-- removal is complete by the terms of Node removal that the model holds
+function removal_complete(n: Node): boolean;
+begin
+  if !router[n].removed | router[n].phase != Idle | router[n].deferred then return false; endif;
+  if isundefined(router[n].removal_epoch) then return false; endif;
+  if !not_newer(router[n].removal_epoch, router[n].active) then return false; endif;
+  if router[n].old_heads + router[n].new_heads > 0 | router[n].parked then return false; endif;
+  return forall p: Port do
+    router[n].link_up[p] = alive[n][p] &
+    (router[n].link_up[p] -> (!isundefined(router[n].heard[p]) & router[n].heard[p] = router[n].active))
+  endforall;
 end;
 
 -- the flag change is sent like any other change of the word
@@ -804,25 +1013,13 @@ begin
        forall p: Port do !router[n].link_up[p] | left_out(n, p) endforall then
       round_check(n);
     endif;
-    -- in draining a kept word of the target with the diameter minus one puts the port in use,
-    -- and so does the refresh of a stable word that is now of the route epoch or newer
-    if holds(n) & router[n].phase = Drain & !isundefined(router[n].kept_new[hold_port].count) then
-      if router[n].kept_new[hold_port].count + 1 >= DIAMETER then hold_used := true; endif;
-    endif;
-    if holds(n) & !isundefined(hold_word) then
-      if hold_word = route_epoch(n) | newer(hold_word, route_epoch(n)) then hold_used := true; endif;
-    endif;
+    refresh_looks(n);
+    if holds(n) & !isundefined(hold_port) then cross_held_port(n); endif;
+    if !isundefined(probe_at) & probe_at = n & n = near_node() then probe_waits(n); endif;
     if router[n].phase = Drain & router[n].old_heads > 0 then
       router[n].old_heads := router[n].old_heads - 1;
     endif;
-    if router[n].phase = Drain & router[n].old_heads = 0 & !drain_held(n) then
-      if holds(n) then
-        undefine hold_node;
-        undefine hold_port;
-        undefine hold_word;
-        hold_fallen := false;
-        hold_used := false;
-      endif;
+    if router[n].phase = Drain & router[n].old_heads = 0 & !holds(n) then
       run_epoch(n);
     endif;
   endfor;
@@ -842,6 +1039,10 @@ begin
 
   for n: Node do update_flag(n); endfor;
   send_words();
+
+  for n: Node do
+    if !router[n].complete & removal_complete(n) then router[n].complete := true; endif;
+  endfor;
 end;
 
 procedure kill_link(n: Node; p: Port);
@@ -855,7 +1056,6 @@ begin
 end;
 
 procedure forward_head(n: Node; p: Port; old: boolean);
-var tag: Epoch;
 begin
   moves_left := moves_left - 1;
   if old then
@@ -863,8 +1063,7 @@ begin
   else
     router[n].new_heads := router[n].new_heads - 1;
   endif;
-  if router[n].phase = Drain then tag := router[n].epoch; else tag := router[n].active; endif;
-  head_arrives(neighbor(n, p), tag);
+  head_arrives(neighbor(n, p), head_tag(n, p));
 end;
 
 -- RULES
@@ -879,7 +1078,9 @@ end;
 
 ruleset k: LinkSite; skew: Skew; park: boolean do
   rule "link goes down"
-    k < 4 & (ahead_run -> k = 3) & events_left = EVENTS & alive[site_node(k)][site_port(k)] & isundefined(late_node) &
+    k < 4 & (ahead_run & !removal_run -> k = 3) & (removal_run -> k = 1) &
+    (events_left = EVENTS | (removal_run & events_left > 0)) &
+    alive[site_node(k)][site_port(k)] & isundefined(late_node) &
     router[site_node(k)].link_up[site_port(k)] &
     router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))] &
     (park -> router[site_node(k)].old_heads + router[site_node(k)].new_heads > 0)
@@ -894,7 +1095,7 @@ ruleset k: LinkSite; skew: Skew; park: boolean do
   end;
 
   rule "link comes up"
-    k < 4 & (ahead_run -> k = 3) & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] &
+    k < 4 & (ahead_run -> k = 3) & !removal_run & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] &
     isundefined(late_node) & !park &
     !router[site_node(k)].link_up[site_port(k)] &
     !router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))]
@@ -938,6 +1139,7 @@ ruleset n: Node do
     quiet := 0;
     router[n].removed := true;
     local_trigger(n, 0, true);
+    router[n].removal_epoch := router[n].epoch;
     tick();
   end;
 
@@ -958,8 +1160,10 @@ begin
     quiet := 0;
   router[node_at(0, 0, 1)].removed := true;
   local_trigger(node_at(0, 0, 1), 0, true);
+  router[node_at(0, 0, 1)].removal_epoch := router[node_at(0, 0, 1)].epoch;
   router[node_at(0, 1, 1)].removed := true;
   local_trigger(node_at(0, 1, 1), 0, true);
+  router[node_at(0, 1, 1)].removal_epoch := router[node_at(0, 1, 1)].epoch;
   tick();
 end;
 
@@ -967,8 +1171,8 @@ ruleset n: Node; p: Port; old: boolean do
   rule "head forwarded"
     moves_left > 0 & has_port(n, p) &
     (old -> router[n].old_heads > 0) & (!old -> router[n].new_heads > 0) &
-    router[n].link_up[p] & alive[n][p] & router[neighbor(n, p)].link_up[opposite(p)] &
-    router[neighbor(n, p)].old_heads + router[neighbor(n, p)].new_heads < MAX_HEADS
+    in_use(n, p) & !counts_down(n, p) & alive[n][p] & router[neighbor(n, p)].link_up[opposite(p)] &
+    router[neighbor(n, p)].old_heads + router[neighbor(n, p)].new_heads < MAX_HEADS - 1
   ==>
   begin
     forward_head(n, p, old);
@@ -976,24 +1180,82 @@ ruleset n: Node; p: Port; old: boolean do
   end;
 endruleset;
 
+-- the held drain of the removed router ends, as when the worm ahead of its old-epoch head leaves
+rule "held drain ends"
+  removal_run & events_left > 0 & holds(removed_node())
+==>
+begin
+  events_left := events_left - 1;
+  quiet := 0;
+  undefine hold_node;
+  tick();
+end;
+
+-- the upstream router routes a head for the removed node from a lookahead word of the near
+-- router that shows it alive, and sends it later
+rule "head routed toward the removed node"
+  removal_run & !probe_sent & in_use(upstream_node(), upstream_port()) &
+  !counts_down(upstream_node(), upstream_port()) &
+  shows_alive(upstream_node(), upstream_port())
+==>
+begin
+  probe_sent := true;
+  probe_at := upstream_node();
+  probe_tag := head_tag(upstream_node(), upstream_port());
+  probe_names := true;
+  probe_stale := false;
+  tick();
+end;
+
+rule "head sent to the near router"
+  !isundefined(probe_at) & probe_at = upstream_node() &
+  in_use(upstream_node(), upstream_port()) & !counts_down(upstream_node(), upstream_port()) &
+  router[near_node()].link_up[opposite(upstream_port())]
+==>
+begin
+  check_arrival(near_node(), probe_tag);
+  probe_at := near_node();
+  probe_stale := newer(router[near_node()].active, probe_tag);
+  tick();
+end;
+
+rule "head sent into the removed node"
+  !isundefined(probe_at) & probe_at = near_node() & probe_names & !probe_stale &
+  in_use(near_node(), near_port()) & !counts_down(near_node(), near_port()) &
+  router[removed_node()].link_up[opposite(near_port())]
+==>
+begin
+  check_arrival(removed_node(), head_tag(near_node(), near_port()));
+  undefine probe_at;                              -- ejected there
+  tick();
+end;
+
 -- START
 -- mode 0 is the fault run. Modes 1 to 4 cut z = 0 off with its epoch 8 or 9
 -- after the rest (1, 2) or before it (3, 4), and the link back is the one event.
 -- Mode 5 is mode 2 with a link of the losing part failing during the join.
 -- Mode 6 starts (0,1,1) labeling 7 epochs ahead of its active one while the rest runs
--- the epoch before, with its drain held until its z+ port has fallen and is in use again.
+-- the epoch before, with a head waiting for its z+ port until that port has fallen and
+-- is in use again, and an old-epoch head behind it holding the drain.
 -- The fault and the link back up are the two events, on that port.
--- Mode 7 is mode 1 with the drain of (0,0,0) held until its seam port is in use.
--- Mode 8 is mode 6 with the rest running the epoch five after the target of (0,1,1).
-procedure start_run(pattern: 0..1; mode: 0..8);
+-- Mode 7 is mode 1 with the drain of (0,0,0) held in the same way on its seam port.
+-- Modes 8 and 9 are mode 6 with the rest running the epoch five or six after the target
+-- of (0,1,1).
+-- Mode 10 starts (1,1,2) draining 7 epochs ahead with its removal command set and its drain
+-- held, while the rest has run that target with it removed. The fault of the x+ link of
+-- (0,0,1) and the end of the hold are the two events.
+procedure start_run(pattern: 0..1; start_mode: Mode);
 var
   fix: LabelMap;
   r: Node;
 begin
+  mode := start_mode;
   join := mode >= 1 & mode <= 5 | mode = 7;
-  ahead_run := mode = 6 | mode = 8;
+  ahead_run := mode = 6 | mode >= 8;
+  removal_run := mode = 10;
   join_fault := mode = 5;
   latency_pattern := pattern;
+  if removal_run then latency_pattern := 0; endif;
   undefine wire;
   undefine late_node;
   undefine late_port;
@@ -1003,11 +1265,24 @@ begin
   if ahead_run then moves_left := 0; else moves_left := MOVES; endif;
   undefine hold_node;
   undefine hold_port;
-  undefine hold_word;
   hold_fallen := false;
-  hold_used := false;
+  undefine probe_at;
+  undefine probe_tag;
+  undefine probe_names;
+  undefine probe_stale;
+  probe_sent := false;
+  late_head := false;
+  unordered_head := false;
   log_count := 0;
   undefine trigger_log;
+  if removal_run then
+    trigger_log[0].node := removed_node();
+    trigger_log[0].port := 0;
+    trigger_log[0].removal := true;
+    trigger_log[0].up := false;
+    trigger_log[0].epoch := (START_EPOCH + 7) % EPOCHS;
+    log_count := 1;
+  endif;
   undefine inbox;
   fixpoint(START_EPOCH, fix);
   for n: Node do
@@ -1024,6 +1299,8 @@ begin
       case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 6: router[n].epoch := (START_EPOCH + 6) % EPOCHS;
       case 8: router[n].epoch := (START_EPOCH + 12) % EPOCHS;
+      case 9: router[n].epoch := (START_EPOCH + 13) % EPOCHS;
+      case 10: router[n].epoch := (START_EPOCH + 7) % EPOCHS;
     endswitch;
     router[n].active := router[n].epoch;
     undefine router[n].far;
@@ -1034,12 +1311,23 @@ begin
     undefine router[n].count;
     undefine router[n].fresh;
     undefine router[n].kept_new;
+    undefine router[n].look;
+    undefine router[n].recent;
+    undefine router[n].kept_look;
+    undefine router[n].heard;
+    undefine router[n].removal_epoch;
+    router[n].complete := false;
     for p: Port do
       router[n].link_up[p] := alive[n][p];
       router[n].pending[p] := false;
       router[n].neighbor_removed[p] := false;
+      router[n].active_removed[p] := removal_run & alive[n][p] & neighbor(n, p) = removed_node();
       if alive[n][p] then
         router[n].kept_active[p] := fix[neighbor(n, p)];
+        if watched(n, p) then
+          router[n].kept_look[p].epoch := router[n].active;
+          router[n].kept_look[p].node_alive := false;      -- the removed node is dead in that epoch
+        endif;
       else
         undefine router[n].kept_active[p];
       endif;
@@ -1051,15 +1339,33 @@ begin
     undefine router[n].behind_word;
     router[n].flagged := false;
   endfor;
-  if ahead_run then
+  if removal_run then r := removed_node(); else r := node_at(0, 1, 1); endif;
+  if removal_run then
+    -- the target was labeled with the removal set, and the rest has run it
+    router[r].active := START_EPOCH;
+    router[r].removed := true;
+    router[r].removal_epoch := router[r].epoch;
+    router[r].phase := Drain;
+    router[r].count := DIAMETER;
+    for p: Port do
+      router[r].active_removed[p] := false;
+      router[r].fresh[p] := false;
+      if alive[r][p] then
+        router[r].kept_new[p].unsafe := fix[neighbor(r, p)];
+        router[r].kept_new[p].count := DIAMETER;
+        router[r].kept_new[p].node_alive := false;
+      endif;
+    endfor;
+    router[r].shadow := own_labels(r);
+    hold_node := r;
+  elsif ahead_run then
     -- the six epochs before were drained here and run by the rest, and the seventh starts
-    r := node_at(0, 1, 1);
     router[r].active := START_EPOCH;
     router[r].epoch := (START_EPOCH + 6) % EPOCHS;
     start_epoch(r, (START_EPOCH + 7) % EPOCHS);
     hold_node := r;
     hold_port := 4;
-    hold_used := true;
+    router[r].kept_look[4].epoch := START_EPOCH;
   else
     router[node_at(0, 0, 1)].new_heads := 1;
     router[node_at(0, 1, 1)].new_heads := 1;
@@ -1071,10 +1377,10 @@ begin
   endif;
 end;
 
-ruleset pattern: 0..1; mode: 0..8 do
+ruleset pattern: 0..1; start_mode: Mode do
 startstate
 begin
-  start_run(pattern, mode);
+  start_run(pattern, start_mode);
 end;
 endruleset;
 
@@ -1096,3 +1402,9 @@ invariant "every router runs the newest epoch within the settle bound"
     router[a].phase = Idle & router[a].old_heads = 0 &
     forall b: Node do router[b].active = router[a].active | (join & !same_part(a, b)) endforall
   endforall;
+
+invariant "every head arrives with an epoch of the receiver's own"
+  !unordered_head;
+
+invariant "no head enters a removed node after its removal is complete"
+  !late_head;
