@@ -614,7 +614,7 @@ Two rumur models are run by ``make model``, outside CI, one after the other on t
 ===========================  =========================================================================  ========  ======  ========
 model                        size and scope                                                              states    time    result
 ===========================  =========================================================================  ========  ======  ========
-``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        76,789    65 s    no error
+``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        74,259    109 s   no error
                              two parts 8 or 9 epochs apart joined by one link, a fault and the
                              link back up at a router seven ahead whose drain is held, or a
                              removal at a router seven ahead whose drain is held
@@ -629,7 +629,7 @@ Heads are counts at their routers and carry no route, except the one head of the
 - the seam port of (0,0,0) in the held join run and the z+ port of (0,1,1) in the seven-ahead runs,
 - the y+ port of (0,0,2) and the x+ port of (0,1,2), on the path of the head in the removal run.
 
-On such a port the lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels and was far, of the route epoch or of a newer one when it arrived. The last stable word is judged again in every cycle, which stands for its refresh. A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The model keeps a removal flag with the kept words of the active and the target epoch, so a neighbor counts as not removed in an epoch until its word of that epoch is kept. An ``alive`` bit is otherwise set while the link is up. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode.
+On such a port the lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels and was far, of the route epoch or of a newer one when it arrived. The last stable word is judged again in every cycle, which stands for its refresh. A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The model keeps a removal flag with the kept words of the active and the target epoch, so a neighbor counts as not removed in an epoch until its word of that epoch is kept. An ``alive`` bit is otherwise set while the link is up. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode. A router that leaves a flagged neighbor out enters draining when its count reaches the diameter, and only its run waits. The model lets it run as soon as no port is left out as flagged, without the round that Joining parts asks for after the port is counted again, and it has no finite buffers, so it cannot show the wait through full buffers that the run hold answers.
 
 The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out.
 

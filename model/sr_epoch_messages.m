@@ -537,8 +537,8 @@ begin
     mark_pending(n);
   endif;
 
-  -- no draining while a flagged neighbor is left out
-  if router[n].count = DIAMETER & router[n].phase = Labeling & !any_behind_out(n) then
+  -- a router that leaves a flagged neighbor out drains, and only its run waits
+  if router[n].count = DIAMETER & router[n].phase = Labeling then
     check_declaration(n);
     router[n].phase := Drain;
     router[n].parked := false;        -- re-routed with the new labels, tagged new
@@ -635,7 +635,6 @@ begin
     mark_pending(n);
     router[n].phase := Labeling;
   endif;
-  if router[n].phase = Drain & any_behind_out(n) then router[n].phase := Labeling; endif;
 end;
 
 procedure receive(n: Node; p: Port);
@@ -1019,7 +1018,7 @@ begin
     if router[n].phase = Drain & router[n].old_heads > 0 then
       router[n].old_heads := router[n].old_heads - 1;
     endif;
-    if router[n].phase = Drain & router[n].old_heads = 0 & !holds(n) then
+    if router[n].phase = Drain & router[n].old_heads = 0 & !holds(n) & !any_behind_out(n) then
       run_epoch(n);
     endif;
   endfor;
