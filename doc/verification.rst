@@ -13,6 +13,8 @@ mark             tests                                                          
 ``throughput``   ``three_faulty_nodes_3d``                                                             peak accepted throughput per live node against 0.45
 ``guard_reach``  ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2``, ``ip4d_w_cut_queue_seed3``    at least 30 cut rounds, 20 of them reaching the guard, and a VC held back by it
 ``run_bound``    ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
+``case_steps``   ``seven_ahead_far_3d``, ``seven_ahead_far_4d``                                        every step of the scenario's case is reached
+``next_route``   ``link_flap_burst_4d``                                                                the next-hop route of every head against the monitor's labels of its epoch
 ===============  ====================================================================================  ============================================================
 
 The throughput check comes last in its test. The sweep's drains and the run's functional checks (``finish_checks`` and, with faulty nodes, ``fault_finish``) run before it, and the accepted throughput of each load is printed only after they have passed.
@@ -108,6 +110,14 @@ test                              purpose
 ``mesh_join_8``, ``mesh_join_9``  the 4x4x4 mesh is cut between z = 1 and z = 2, OVERRIDE writes move the low part on until it runs 8 or 9 epochs after the high part (one link of the low part goes down when the count is odd), and every link of the seam comes back up under traffic inside each part: words never go back in epoch, every router runs one epoch within 3,000 cycles of the first rise, then traffic crosses the seam and every packet arrives once
 ``mesh_far_face_turn``            streams in each column run along row top - 2 onto the far face towards the far top corner while the hd+ link out of the far face node of that row fails and comes back. The test fails when no head turns back on the ld- port there (Route function, step 8)
 ``mesh_removal_allocated``        long worms cross an interior node in every dimension with stalling destinations when its removal is commanded. After ``REMOVAL`` bit 1 reads set, no flit may reach, leave or eject at the node, and every packet not bound for it must arrive whole
+``removal_fallback_3d``, ``_4d``  the y+ neighbor of a router is removed while heads wait on x+ for a slow neighbor, and x+ falls 5 to 40 cycles after the run: no head may take y+ toward the removed node
+``cut_record_*``                  worms of 4 and 5 flits cut 1 and 2 cycles after their head, and a poisoned tail caught unsent: exactly one cut record per packet
+``link_flap_burst_3d``, ``_4d``   three or four links of one interior router fall and rise together, four bursts at 50 to 100% load: every router runs the newest epoch within the bound
+``far_epoch_drain_3d``, ``_4d``   a router drains seven epochs ahead, held by a local head behind a stalled worm, while its neighbors move two epochs past its target: it must run its target and join them
+``seven_ahead_far_3d``, ``_4d``   a router held seven epochs ahead meets, over a rising z+ link, a router of another part labeling eight past its target, with two heads for that router queued at it: every step of the case is recorded and a missing one fails ``case_steps``
+``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
+``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
+``label_*_far_eight_drain*``      a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
 ================================  =================================================================================================
 
 A head arrives on either VC of a network port, so the route compute sweeps drive ``arrival_vc_i`` with both values there and with VC0 at the local port. Only the 4D hold reads that VC. Run once with a copy of the model that ignores the arrival VC it is given, ``route_compute_mesh_4d`` finds 169,920 of its 24,702,768 routes different from the RTL.
