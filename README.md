@@ -78,7 +78,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +169.7 ps at the slow corner (`node_i` to `apb_rsp_o` in the register block), +369.6 ps register to register (local input to a switch allocator last-grant register), hold +1.1 ps at the fast corner, 379,166 cells | `make synth` |
 | clock on ASAP7, 4D build | 1.875 ns | synthesis only, before the switch allocator change of this version: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells. Not yet synthesized with the change | `make synth` |
 
-The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, now also with two parts that join 8 and 9 epochs apart, a link that fails while the target is seven ahead, a router seven ahead whose drain is held until a link has fallen and risen, and a join eight epochs apart with the losing end's drain held (69,612 states, no error), and the pipeline model of one corner router (221,305 states, no error, on the version before the join rule; its run on this version passed the five-minute limit on a heavily loaded machine and has not been repeated). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
+The label and epoch protocol was model-checked in rumur before its RTL: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, two parts that join 8 and 9 epochs apart, a link that fails while the target is seven ahead, a router seven ahead whose drain is held until a link has fallen and risen (with the rest of the mesh five or six epochs after its target), a join eight epochs apart with the losing end's drain held, and a removal at a flagged router held seven ahead. It moves heads with the epoch of their lookahead word and checks that every head arrives with an epoch its receiver can order and that no head enters a removed node after completion (74,259 states, no error, 109 s). The pipeline model of one corner router is unchanged (221,305 states, no error, 145 s in one run; a second run on a machine at a load of about 12 passed the five-minute limit). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (unbounded, k-induction at depth 3, on the 32-slot buffer), that a drained router runs the new epoch in the next cycle and completes a removal only when every term of Node removal holds (unbounded), and that an input VC holding a waiting head has it allocated or re-routed within the drain bound `B = R + G` of the specification (unbounded, for allocator grant times G of 16 and 64 cycles). The six proofs took 615 CPU seconds on a loaded machine. The proofs, their sizes and run times are in `doc/verification.rst`.
 
