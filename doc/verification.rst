@@ -437,8 +437,9 @@ harness                property                                                 
                        pool share the rule allows, with link drops and credit-init at any cycle; a       32-flit buffer
                        returned credit always finds a flit outstanding; the credit counters stay
                        within their limits; no flit leaves while the link is down
-``fv_reconfig``        a draining router with stable labels, no drain bit and no new trigger runs the    unbounded (PDR)
-                       target epoch in the next cycle; the route epoch is active while labeling and the
+``fv_reconfig``        a draining router with stable labels, no drain bit, no run hold and no new        unbounded (PDR)
+                       trigger runs the target epoch in the next cycle; the route epoch is active while
+                       labeling and the
                        target otherwise; active only moves to the target; one record taken per cycle;
                        the record count within the queue
 ``fv_drain``           in draining, a head waiting at the front of its input VC is allocated or          unbounded (k-induction), for
@@ -467,7 +468,7 @@ Drain progress
 - The re-route unit answers a request that stays up for R = 12 cycles by the last of them.
 - The VC allocator grants a request that has been up for G cycles in the next cycle. G is a condition on the outputs (see the specification, Heads and epochs), so the proof is run for G = 16 and G = 64.
 
-The draining window closes when the epoch state changes or a port goes down, because either returns the router to labeling. Ports may come into use inside the window. The bound is tight: B - 1 fails with a trace for both values of G (28 and 76 hold, 27 and 75 fail). The run also proved these steps, which are SVA in ``sr_input_vc``: ``NoSilentWait``, ``WaitEndsByGrantOrReroute``, and the invariants ``HeadHasCandidate``, ``SentAfterRead``, ``WaitingHeadUnread`` and ``FirstCycleAfterDecode`` that the induction needs. The bound itself is not SVA in the RTL, because it rests on the two modeled answer times.
+The draining window closes when the epoch state changes or a port goes down, because either returns the router to labeling, and when the mask of neighbors alive in the route epoch changes. That mask comes from the router's own word of the target while it drains, and it changes only with a label change, which also returns the router to labeling. The window therefore opens in the second or third cycle of draining, one cycle after the mask of the target reaches the input VC. Ports may come into use inside the window. The bound is tight: B - 1 fails with a trace for both values of G (28 and 76 hold, 27 and 75 fail). The run also proved these steps, which are SVA in ``sr_input_vc``: ``NoSilentWait``, ``WaitEndsByGrantOrReroute``, and the invariants ``HeadHasCandidate``, ``SentAfterRead``, ``WaitingHeadUnread`` and ``FirstCycleAfterDecode`` that the induction needs. The bound itself is not SVA in the RTL, because it rests on the two modeled answer times.
 
 The proof does not cover:
 
