@@ -111,7 +111,7 @@ The table gives the nine units laid out on this version by `make pnr`, one to th
 - Two parts that join over two links at once can wait on each other for good (design review G1): a packet for the losing seam router waits at the winning end for a port that comes into use only once the losing part catches up, and the worms behind it hold the losing router's drain. No test builds the case.
 - A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
 - A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
-- `link_flap_burst_4d` (marked `next_route`) fails the monitor's next-route check for a head of epoch 7 at (2,2,1,1). The mesh monitor keeps one set of labels per epoch, and a trigger held at seven ahead gives that epoch two (see the monitor line below). Whether the RTL's route is legal under the later labels was not checked.
+- `link_flap_burst_3d` and `link_flap_burst_4d` (marked `next_route`) fail the monitor's next-route check for a head of epoch 7, in 3D at (2,1,0) at cycle 3142, in 4D at (2,2,1,1) at cycle 2200, with no labels expected for that epoch. A head now carries the epoch of its receiver's word, which can be older than the epochs the monitor still holds labels for, and the monitor keeps one set of labels per epoch while a trigger held at seven ahead gives an epoch two (see the monitor line below). Whether the RTL's routes are legal under the labels the routers showed was not checked. In a debug copy of the 3D test with that check made to print instead of fail, every router ran the newest epoch 747 cycles after the last link change (the run held in draining before this version), but router (1,0,2) sank a packet for a healthy destination with a routing-failure record that the monitor did not expect, and the run then stopped on the stall watchdog with two packets outstanding.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
