@@ -59,7 +59,7 @@ A test that misses a target of the requirements stays in its list with a mark th
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version with an empty HOME, on 8 cores shared for part of the time with a layout run, and took 3,381 s. Lint, elaboration and the six proofs passed. The tests took 1,734 s (6,602 CPU seconds) and ended with 189 passed, 0 failed and the 10 known issues below, each failing only its named check. All 35 mutant rows that are not waived were killed. The run ended with `230 passed, 0 failed`. On two cores the run is estimated, not measured, at well over an hour.
+`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version (the RTL, tests and documents as they are, before the layout figures of the reconfiguration controller and later units were added to this README) with an empty HOME, on 8 cores shared with two layout runs and other test builds, so that memory ran short and the builds slowed, and it took 9,729 s. Lint, elaboration and the six proofs passed. The tests took 8,280 s and ended with 198 passed, 0 failed and the 11 known issues below, each failing only its named check. All 35 mutant rows that are not waived were killed. The run ended with `239 passed, 0 failed`. The time on an unloaded machine, and on two cores, was not measured.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
@@ -88,7 +88,7 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 
 The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from. The reset is timed from the clock tree step on.
 
-The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The layout wrappers of the reconfiguration controller and the label engine had fallen behind the units' ports and did not elaborate, and the output port's wrapper left `toward_o` unconnected, so its logic was dropped. The three wrappers were brought up to date, and the output port and the reconfiguration controller were laid out with them. The label engine was laid out on this version after the changes to the epoch rules. The local input, and the input port and reconfiguration controller with those changes, were still being laid out when this README was written, so their rows (input port, reconfiguration controller) are of the version before the changes.
+The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The layout wrappers of the reconfiguration controller and the label engine had fallen behind the units' ports and did not elaborate, and the output port's wrapper left `toward_o` unconnected, so its logic was dropped. The three wrappers were brought up to date, and the output port and the reconfiguration controller were laid out with them. The label engine and the reconfiguration controller were laid out on this version, with the changes to the epoch rules. The input port row is of the version before those changes: its layout with them was stopped at detailed routing when memory ran out beside the CI run, and was started again. The local input was being laid out when this README was written.
 
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC violations | unrouted nets | run time (min) |
 |---|---|---|---|---|---|---|---|---|---|
@@ -99,7 +99,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 | switch allocator | 6,753 | 667.6 | +23.7 | +216.8 | +51.1 | +9.4 | 0 | 0 | 28.0 |
 | local output | 5,018 | 748.4 | +6.0 | +52.3 | +41.1 | +9.6 | 0 | 0 | 15.3 |
 | output port | 8,245 | 1,194.4 | -104.1 | +50.8 | +48.8 | +6.4 | 0 | 0 | 39.9 |
-| reconfiguration controller | 9,601 | 1,516.2 | -65.4 | +201.8 | +55.4 | +4.2 | 0 | 0 | 66.0 |
+| reconfiguration controller | 10,590 | 1,577.0 | -90.3 | +191.2 | +50.4 | -0.3 | 0 | 0 | 88.9 |
 | input port | 46,556 | 6,112.0 | -302.0 | -15.8 | +78.6 | +33.4 | 0 | 0 | 167.4 |
 | label engine | 18,829 | 2,268.7 | -344.5 | -42.2 | +57.4 | +13.2 | 0 | 0 | 60.6 |
 
@@ -122,6 +122,6 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered. The proof counts from the cycle after the input VC sees the target's mask of alive neighbors, the second or third cycle of draining, while the specification counts from the first.
-- The VC allocator, the output port, the reconfiguration controller and the input port miss setup at the WC corner after `make pnr` on this version, the input port also at the BC corner, and the other five units laid out pass (table above). The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o`. The SDC gives that path 0.40 of the period (750 ps), and the candidate choice on the free mask followed by the output VC arbiters takes about 1,170 ps through some twenty gates. The miss was already 424 ps at floorplan. The output port misses by 104.1 ps, from `sel_i` to `ovc_credit_o`. That path has 0.20 of the period (375 ps), and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses by 65.4 ps, from the record queue's valid flags to the record count in `status_o`, which must arrive by 0.40 of the period (750 ps). These misses are of the logic, not of placement or of hold repair. The input port misses by 302.0 ps at the WC corner, from a buffer queue's front pointer to `sa_req_o`, and by 15.8 ps at the BC corner, from `va_grant_i` to `sa_req_o`. That output has 0.25 of the period. The paths were not broken down gate by gate on this version. Its layout took 167 minutes with detailed routing at about 11.7 GB, run beside two other layouts and the test builds. The label engine misses by 344.5 ps at the WC corner, from the register of the mesh diameter to `neighbor_word_o` (the count test that picks a lookahead word), and by 42.2 ps at the BC corner, from `epoch_i` to `run_hold_o`, in its first layout with the changes to the epoch rules. No second timing attempt was made. The local input has not been laid out on this version.
+- The VC allocator, the output port, the reconfiguration controller and the input port miss setup at the WC corner after `make pnr` on this version, the input port also at the BC corner, and the other five units laid out pass (table above). The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o`. The SDC gives that path 0.40 of the period (750 ps), and the candidate choice on the free mask followed by the output VC arbiters takes about 1,170 ps through some twenty gates. The miss was already 424 ps at floorplan. The output port misses by 104.1 ps, from `sel_i` to `ovc_credit_o`. That path has 0.20 of the period (375 ps), and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses setup by 90.3 ps, from the record queue's valid flags to the record count in `status_o`, which must arrive by 0.40 of the period (750 ps), and, with the run hold of this version, hold by 0.3 ps at the BC corner, from `event_kind_q` to `status_o`. These misses are of the logic, not of placement or of hold repair. The input port misses by 302.0 ps at the WC corner, from a buffer queue's front pointer to `sa_req_o`, and by 15.8 ps at the BC corner, from `va_grant_i` to `sa_req_o`. That output has 0.25 of the period. The paths were not broken down gate by gate on this version. Its layout took 167 minutes with detailed routing at about 11.7 GB, run beside two other layouts and the test builds. The label engine misses by 344.5 ps at the WC corner, from the register of the mesh diameter to `neighbor_word_o` (the count test that picks a lookahead word), and by 42.2 ps at the BC corner, from `epoch_i` to `run_hold_o`, in its first layout with the changes to the epoch rules. No second timing attempt was made. The local input has not been laid out on this version.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
 - `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
