@@ -20,6 +20,7 @@ package sr_tb_pkg;
   localparam int unsigned HeadPayloadLsb = HeaderWidth;
   localparam int unsigned LinkWindow = 10;  // LinkLatency of both builds
   localparam int HeldTriggerWait = 2 * 64;  // two refresh periods
+  localparam int TriggerWordGap = 8;        // a trigger's router shows the old epoch this late only when held
 
   // RESULT LOG
 
@@ -173,6 +174,7 @@ package sr_tb_pkg;
   typedef enum int {
     EndWaiting,                    // its own link_up has not changed yet
     EndArmed,
+    EndHeld,                       // held while target is seven ahead, its router still labels with it
     EndDone
   } sr_tb_end_e;
 
@@ -187,7 +189,9 @@ package sr_tb_pkg;
     int unsigned end_index[2];     // node * MaxNetPorts + port - 1
     sr_tb_end_e  end_state[2];
     longint      end_from[2];
+    sr_epoch_t   end_epoch[2];     // last epoch a held end's router was seen to label
     int unsigned lowest;           // oldest generation applied so far
+    int unsigned version;          // changes of the link before this one
     bit          claimed;
   endclass
 
@@ -197,6 +201,22 @@ package sr_tb_pkg;
     diff = a - b;
     return (diff >= 1 && diff <= 7) || (diff == 8 && a[3]);
   endfunction
+
+  // Routers left out of the rounds as flagged count as unsafe in every
+  // subnetwork at the neighbors that leave them out
+  class sr_tb_flag_mesh extends sr_ref_mesh;
+    bit left_out[];
+
+    function new(int unsigned num_dims, sr_coords_t extent);
+      super.new(num_dims, extent);
+      left_out = new[num_nodes];
+    endfunction
+
+    virtual function sr_label_e start_label(int unsigned id);
+      if (faulty[id]) return LabelFaulty;
+      return left_out[id] ? LabelUnsafe : LabelSafe;
+    endfunction
+  endclass
 
   // ENVIRONMENT
 
@@ -294,18 +314,20 @@ package sr_tb_pkg;
     longint e2e_timeout;
     longint stall_limit;
 
-    // Fault map as applied by the testbench, and one snapshot per epoch
+    // Fault map as applied by the testbench, and the label sets of each
+    // epoch, one for every fault state its routers can have labeled it with
     bit          fault_mode;
     sr_ref_mesh  fault_map;
-    sr_ref_mesh  epoch_map[16];
-    sr_ref_mesh  masked_map[16];
-    bit          masked_valid[16];
+    sr_ref_mesh  epoch_map[16];                   // newest set with no router left out, copied by later instances
+    sr_ref_mesh  label_sets[16][$];               // oldest first
+    sr_ref_mesh  masked_sets[16][$];              // same order, null until computed
     int unsigned down_after[16][$];               // links that went down since the epoch started
     bit          epoch_known[16];
     int unsigned epoch_generation[16];
     int unsigned generation;
     sr_epoch_t   newest_epoch;
     longint      epoch_start_cycle[16];
+    int unsigned epoch_starter[16];               // router whose word showed the instance first
     sr_epoch_t   advertised[MaxNodes];            // epoch in the last sideband word of each router
 
     // Runs of equal epochs in each router's words since its last reset
@@ -315,6 +337,7 @@ package sr_tb_pkg;
 
     // Link state of every end, index node * MaxNetPorts + port - 1
     bit          end_up[MaxNodes*MaxNetPorts];
+    int unsigned link_version[MaxNodes*MaxNetPorts]; // changes of the link at each end
     longint      end_cycle[MaxNodes*MaxNetPorts];
 
     // Fault changes waiting for the epoch their trigger routers start
@@ -347,6 +370,9 @@ package sr_tb_pkg;
     string       first_account_error;
     int unsigned reroutes_seen;
     int unsigned far_face_turns;                  // ld- turn back at the far face in row top - 2
+    int unsigned earlier_set_hops;                // next routes that match only another set than the newest
+    int unsigned flag_sets;                       // label sets with flagged routers left out
+    int unsigned active_reroutes;                 // re-routes under an epoch only a labeling router routes with
     bit          epoch_order_check;               // words of a router never go back in epoch
     int unsigned failures_forwarded;
     int unsigned ordered_restored;
@@ -356,6 +382,9 @@ package sr_tb_pkg;
     // word has a full stability count, that is in draining or idle.
     bit          calm_now[MaxNodes];
     longint      calm_until[MaxNodes];             // cycle of the word that ended the last calm spell
+    longint      idle_seen[MaxNodes];              // cycle of the last word with a settled count, -1 for none
+    sr_sb_word_t last_word[MaxNodes];              // last word of each router
+    bit          word_valid[MaxNodes];
 
     function new(int unsigned num_dims, int unsigned radix);
       this.num_dims = num_dims;
@@ -382,13 +411,14 @@ package sr_tb_pkg;
       eject_ready_pct = 100;
       fault_map = new(num_dims, extent);
       fault_map.compute_labels();
-      epoch_map[0] = mesh;
+      set_only_map(0, mesh);
       epoch_known[0] = 1;
       epoch_start_cycle[0] = -1000;
       newest_epoch = '0;
       for (int n = 0; n < MaxNodes * MaxNetPorts; n++)
         for (int v = 0; v < NumVcs; v++) sent_open[n][v] = -1;
       foreach (calm_until[n]) calm_until[n] = -1;
+      foreach (idle_seen[n]) idle_seen[n] = -1;
       clear_state();
     endfunction
 
@@ -697,27 +727,16 @@ package sr_tb_pkg;
       arrive = reverse_port(port);
       if (!hop_matches(id, route, port, flit, header, next, arrive, expected)) begin
         sr_route_t fresh;
+        sr_route_t ignored;
         bit found;
         found = 0;
         if (fault_mode)
           for (int e = 0; e < 64 && !found; e++) begin
             if (!epoch_live(sr_epoch_t'(e % 16))) continue;
-            fresh = reroute(sr_epoch_t'(e % 16), e / 16, id, node);
-            if (hop_matches(id, fresh, port, flit, header, next, arrive, expected)) begin
-              found = 1;
-              route = fresh;
-              reroutes_seen++;
-              packets[id].rerouted = 1;
-            end
-          end
-        if (fault_mode)
-          for (int e = 0; e < 16 && !found; e++) begin
-            int unsigned ports[$];
-            if (!epoch_live(sr_epoch_t'(e))) continue;
-            down_ports(sr_epoch_t'(e), node, ports);
-            for (int unsigned subset = 1; subset + 1 < (1 << ports.size()) && !found; subset++) begin
-              fresh = reroute_from(sr_epoch_t'(e), partly_masked(sr_epoch_t'(e), ports, subset), id, node);
-              if (hop_matches(id, fresh, port, flit, header, next, arrive, expected)) begin
+            for (int k = label_sets[e % 16].size() - 1; k >= 0 && !found; k--) begin
+              fresh = reroute(sr_epoch_t'(e % 16), k, e / 16, id, node);
+              if (hop_matches(id, fresh, port, flit, header, next, arrive, ignored)) begin
+                if (!epoch_advertised(sr_epoch_t'(e % 16))) active_reroutes++;
                 found = 1;
                 route = fresh;
                 reroutes_seen++;
@@ -725,10 +744,28 @@ package sr_tb_pkg;
               end
             end
           end
+        if (fault_mode)
+          for (int e = 0; e < 16 && !found; e++) begin
+            int unsigned ports[$];
+            if (!epoch_live(sr_epoch_t'(e))) continue;
+            down_ports(sr_epoch_t'(e), node, ports);
+            for (int k = label_sets[e].size() - 1; k >= 0 && !found; k--)
+              for (int unsigned subset = 1; subset + 1 < (1 << ports.size()) && !found; subset++) begin
+                fresh = reroute_from(sr_epoch_t'(e), partly_masked(sr_epoch_t'(e), k, ports, subset), id, node);
+                if (hop_matches(id, fresh, port, flit, header, next, arrive, ignored)) begin
+                  if (!epoch_advertised(sr_epoch_t'(e))) active_reroutes++;
+                  found = 1;
+                  route = fresh;
+                  reroutes_seen++;
+                  packets[id].rerouted = 1;
+                end
+              end
+          end
         `SR_CHECK(found,
-                  $sformatf("[next_route] %s packet %0d to %s: carried route %s, link VC %0d, epoch %0d, next route at %s seen %s, expected %s",
+                  $sformatf("[next_route] %s packet %0d to %s: carried route %s, link VC %0d, epoch %0d, next route at %s seen %s, expected %s under the newest of %0d label sets",
                             where_port(node, port), id, node_str(packets[id].dst), route_str(packets[id].route),
-                            flit.vc, header.epoch, node_str(next), route_str(header.route), route_str(expected)));
+                            flit.vc, header.epoch, node_str(next), route_str(header.route), route_str(expected),
+                            label_sets[header.epoch].size()));
       end else begin
         sr_tb_log::checks++;
       end
@@ -795,7 +832,7 @@ package sr_tb_pkg;
     endfunction
 
     // Port among the candidates, link VC from the tables and the rewritten
-    // route equal to the model's under the fault map of the header's epoch
+    // route equal to the model's under one label set of the header's epoch
     function bit hop_matches(int unsigned id, sr_route_t route, sr_port_t port, sr_flit_t flit,
                              sr_header_t header, int unsigned next, sr_port_t arrive,
                              output sr_route_t expected);
@@ -811,6 +848,21 @@ package sr_tb_pkg;
                                                   coords[packets[id].dst], route.plane, route.net,
                                                   packets[id].ordered, route.suspect);
       if (header.route == expected || !fault_mode) return header.route == expected;
+      for (int k = label_sets[header.epoch].size() - 1; k >= 0; k--)
+        if (set_matches(id, route, header, next, arrive, vc, k)) begin
+          if (k + 1 < label_sets[header.epoch].size()) earlier_set_hops++;
+          return 1;
+        end
+      return 0;
+    endfunction
+
+    function bit set_matches(int unsigned id, sr_route_t route, sr_header_t header, int unsigned next,
+                             sr_port_t arrive, bit vc, int k);
+      sr_ref_mesh labeled;
+      labeled = label_sets[header.epoch][k];
+      if (header.route == labeled.route_at(coords[next], arrive, vc, 1'b0, coords[packets[id].dst], route.plane,
+                                           route.net, packets[id].ordered, route.suspect))
+        return 1;
 
       // The next router clears the bits of its own dead links at once, but the
       // dead-end term follows the far router's word, which reaches it later and
@@ -819,8 +871,8 @@ package sr_tb_pkg;
       for (int unsigned variant = 1; variant < 4; variant++) begin
         sr_ref_mesh direct;
         sr_ref_mesh face;
-        direct = variant[0] ? masked(header.epoch) : epoch_map[header.epoch];
-        face = variant[1] ? masked(header.epoch) : epoch_map[header.epoch];
+        direct = variant[0] ? masked(header.epoch, k) : labeled;
+        face = variant[1] ? masked(header.epoch, k) : labeled;
         if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                       route.plane, route.net, packets[id].ordered, route.suspect,
                                       direct.usable(coords[next], face), direct.alive(coords[next]),
@@ -835,10 +887,10 @@ package sr_tb_pkg;
         down_ports(header.epoch, next, ports);
         for (int unsigned subset = 1; subset + 1 < (1 << ports.size()); subset++) begin
           sr_ref_mesh direct;
-          direct = partly_masked(header.epoch, ports, subset);
+          direct = partly_masked(header.epoch, k, ports, subset);
           for (int unsigned variant = 0; variant < 3; variant++) begin
             sr_ref_mesh face;
-            face = (variant == 0) ? epoch_map[header.epoch] : (variant == 1) ? masked(header.epoch) : direct;
+            face = (variant == 0) ? labeled : (variant == 1) ? masked(header.epoch, k) : direct;
             if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                           route.plane, route.net, packets[id].ordered, route.suspect,
                                           direct.usable(coords[next], face), direct.alive(coords[next]),
@@ -855,17 +907,17 @@ package sr_tb_pkg;
       // routed with. Unsafe and faulty clear the same usable bits.
       begin
         logic [MaxNetPorts-1:0] alive;
-        alive = epoch_map[header.epoch].alive(coords[next]);
+        alive = labeled.alive(coords[next]);
         for (int q = 1; q <= int'(num_net_ports); q++) begin
           int unsigned far_id;
           if (!mesh.exists(coords[next], sr_port_t'(q)) || fault_map.link_down(coords[next], sr_port_t'(q))) continue;
           far_id = node_index(mesh.neighbor(coords[next], sr_port_t'(q)));
           if (node_removed[far_id] && !advertised_before(far_id, header.epoch, packets[id].reached)) alive[q-1] = 1'b1;
         end
-        if (alive != epoch_map[header.epoch].alive(coords[next]) &&
+        if (alive != labeled.alive(coords[next]) &&
             header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                       route.plane, route.net, packets[id].ordered, route.suspect,
-                                      epoch_map[header.epoch].usable(coords[next]), alive,
+                                      labeled.usable(coords[next]), alive,
                                       int'(vc)))
           return 1;
       end
@@ -887,26 +939,38 @@ package sr_tb_pkg;
           ports.push_back(down_after[epoch][i]);
     endfunction
 
-    // The labels of an epoch with the chosen ones of those link ends cleared
-    function sr_ref_mesh partly_masked(sr_epoch_t epoch, int unsigned ports[$], int unsigned subset);
+    // A label set of an epoch with the chosen ones of those link ends cleared
+    function sr_ref_mesh partly_masked(sr_epoch_t epoch, int k, int unsigned ports[$], int unsigned subset);
       sr_ref_mesh map;
-      map = copy_map(epoch_map[epoch]);
+      map = copy_map(label_sets[epoch][k]);
       foreach (ports[i]) if (subset[i]) map.link_is_down[ports[i]] = 1;
       return map;
     endfunction
 
-    // The labels of an epoch with every link that went down since it started
-    // cleared from the masks. Routers clear them from the cycle a link is seen
-    // down, and a word kept from then keeps them clear after the link is back.
-    function sr_ref_mesh masked(sr_epoch_t epoch);
-      if (masked_valid[epoch]) return masked_map[epoch];
-      masked_map[epoch] = new(num_dims, extent);
-      foreach (epoch_map[epoch].faulty[i]) masked_map[epoch].faulty[i] = epoch_map[epoch].faulty[i];
-      foreach (epoch_map[epoch].labels[i]) masked_map[epoch].labels[i] = epoch_map[epoch].labels[i];
-      foreach (epoch_map[epoch].link_is_down[i]) masked_map[epoch].link_is_down[i] = epoch_map[epoch].link_is_down[i];
-      foreach (down_after[epoch][i]) masked_map[epoch].link_is_down[down_after[epoch][i]] = 1;
-      masked_valid[epoch] = 1;
-      return masked_map[epoch];
+    // A label set of an epoch with every link that went down since the epoch
+    // started cleared from the masks. Routers clear them from the cycle a link
+    // is seen down, and a word kept from then keeps them clear after the link
+    // is back.
+    function sr_ref_mesh masked(sr_epoch_t epoch, int k);
+      sr_ref_mesh map;
+      if (masked_sets[epoch][k] != null) return masked_sets[epoch][k];
+      map = copy_map(label_sets[epoch][k]);
+      foreach (down_after[epoch][i]) map.link_is_down[down_after[epoch][i]] = 1;
+      masked_sets[epoch][k] = map;
+      return map;
+    endfunction
+
+    function void forget_masked(sr_epoch_t epoch);
+      foreach (masked_sets[epoch][k]) masked_sets[epoch][k] = null;
+    endfunction
+
+    // One label set for the epoch, as at its start
+    function void set_only_map(sr_epoch_t epoch, sr_ref_mesh map);
+      epoch_map[epoch] = map;
+      label_sets[epoch].delete();
+      masked_sets[epoch].delete();
+      label_sets[epoch].push_back(map);
+      masked_sets[epoch].push_back(null);
     endfunction
 
     // A re-route keeps the arrival port and VC, plane, network and suspect
@@ -915,15 +979,15 @@ package sr_tb_pkg;
     // under. Bit 0 of the mask variant takes the router's own word with the
     // bits of links that went down since the epoch started cleared, bit 1 with
     // their dead-end term.
-    function sr_route_t reroute(sr_epoch_t epoch, int unsigned variant, int unsigned id, int unsigned node);
+    function sr_route_t reroute(sr_epoch_t epoch, int k, int unsigned variant, int unsigned id, int unsigned node);
       sr_route_t carried;
       sr_ref_mesh direct;
       sr_ref_mesh face;
       bit suspect;
       carried = packets[id].route;
       suspect = carried.suspect && !epoch_newer(epoch, packets[id].epoch);
-      direct = variant[0] ? masked(epoch) : epoch_map[epoch];
-      face = variant[1] ? masked(epoch) : epoch_map[epoch];
+      direct = variant[0] ? masked(epoch, k) : label_sets[epoch][k];
+      face = variant[1] ? masked(epoch, k) : label_sets[epoch][k];
       return ref_route(num_dims, coords[node], extent, packets[id].arrive, packets[id].arrive == PortLocal,
                        coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
                        suspect, direct.usable(coords[node], face), direct.alive(coords[node]),
@@ -940,8 +1004,21 @@ package sr_tb_pkg;
                        own.alive(coords[node]), int'(packets[id].arrive_vc));
     endfunction
 
-    // Epochs whose routes can still be in the mesh
+    // Epochs whose routes can still be in the mesh. A router outside idle
+    // advertises its target but routes and re-routes with its active epoch
+    // while labeling, which is the epoch of its last idle word or one of
+    // those it advertised since.
     function bit epoch_live(sr_epoch_t epoch);
+      if (epoch_advertised(epoch)) return 1;
+      if (!epoch_known[epoch]) return 0;
+      for (int unsigned n = 0; n < num_nodes; n++)
+        foreach (run_epoch[n][r])
+          if (run_epoch[n][r] == epoch && run_last[n][r] >= idle_seen[n]) return 1;
+      return 0;
+    endfunction
+
+    // A recent instance, or the epoch of some router's last word
+    function bit epoch_advertised(sr_epoch_t epoch);
       if (instance_recent(epoch)) return 1;
       if (!epoch_known[epoch]) return 0;
       for (int unsigned n = 0; n < num_nodes; n++)
@@ -1190,7 +1267,15 @@ package sr_tb_pkg;
 
     function sr_ref_mesh copy_map(sr_ref_mesh source);
       sr_ref_mesh copy;
-      copy = new(num_dims, extent);
+      sr_tb_flag_mesh flagged;
+      if ($cast(flagged, source)) begin
+        sr_tb_flag_mesh flagged_copy;
+        flagged_copy = new(num_dims, extent);
+        foreach (flagged.left_out[i]) flagged_copy.left_out[i] = flagged.left_out[i];
+        copy = flagged_copy;
+      end else begin
+        copy = new(num_dims, extent);
+      end
       foreach (source.faulty[i]) copy.faulty[i] = source.faulty[i];
       foreach (source.labels[i]) copy.labels[i] = source.labels[i];
       foreach (source.link_is_down[i]) copy.link_is_down[i] = source.link_is_down[i];
@@ -1205,6 +1290,9 @@ package sr_tb_pkg;
       sr_epoch_t epoch;
       epoch = word.epoch;
       advertised[node] = epoch;
+      if (word.settled != 0) idle_seen[node] = cycle;
+      last_word[node] = word;
+      word_valid[node] = 1;
       if (int'(word.stability) >= int'(mesh.diameter)) begin
         calm_now[node] = 1;
       end else if (calm_now[node]) begin
@@ -1250,15 +1338,17 @@ package sr_tb_pkg;
       generation++;
       epoch_generation[epoch] = generation;
       epoch_known[epoch] = 1;
-      epoch_map[epoch] = (latest >= 0) ? copy_map(epoch_map[latest]) : snapshot();
-      masked_valid[epoch] = 0;
+      set_only_map(epoch, (latest >= 0) ? copy_map(epoch_map[latest]) : snapshot());
       down_after[epoch].delete();
       epoch_start_cycle[epoch] = cycle;
+      epoch_starter[epoch] = node;
       $display("epoch %0d started at router %s, cycle %0d", epoch, node_str(node), cycle);
     endfunction
 
     // Words of a router since its last reset, kept as runs of one epoch
     function void word_reset(int unsigned node);
+      idle_seen[node] = -1;
+      word_valid[node] = 0;
       run_epoch[node].delete();
       run_first[node].delete();
       run_last[node].delete();
@@ -1266,21 +1356,33 @@ package sr_tb_pkg;
 
     // First epoch other than the one before cycle from in the words of a
     // router from that cycle on. A trigger held while target is seven ahead
-    // starts nothing and reaches the labels of target, so once words of the
-    // old epoch alone have been sent for long enough, that epoch is the one.
-    function bit first_word_since(int unsigned node, longint from, output sr_epoch_t epoch);
+    // starts nothing, so a word of the old epoch TriggerWordGap cycles after
+    // from, or words of it alone for long enough, show the trigger held, and
+    // the old epoch is returned with held set. Only a change that reaches
+    // the labels of target is taken as held.
+    function bit first_word_since(int unsigned node, longint from, bit reaches_target, output sr_epoch_t epoch,
+                                  output bit held);
       bit        known;
       bit        later;
       sr_epoch_t previous;
+      longint    previous_last;
       epoch = '0;
+      held = 0;
       known = 0;
       later = 0;
       previous = '0;
+      previous_last = -1;
       for (int r = 0; r < run_epoch[node].size(); r++)
         if (run_first[node][r] < from) begin
           known = 1;
           previous = run_epoch[node][r];
+          previous_last = run_last[node][r];
         end
+      if (reaches_target && known && previous_last >= from + TriggerWordGap) begin
+        epoch = previous;
+        held = 1;
+        return 1;
+      end
       for (int r = 0; r < run_epoch[node].size(); r++)
         if (run_last[node][r] >= from) begin
           later = 1;
@@ -1289,8 +1391,10 @@ package sr_tb_pkg;
             return 1;
           end
         end
+      if (!reaches_target) return 0;
       if (later && cycle - from > HeldTriggerWait) begin
         epoch = previous;
+        held = 1;
         return 1;
       end
       return 0;
@@ -1320,14 +1424,56 @@ package sr_tb_pkg;
               arm_end(i, k, cycle + 2);
     endfunction
 
-    function void apply_change(sr_tb_change change, sr_epoch_t epoch);
+    function sr_ref_mesh changed_map(sr_tb_change change, sr_ref_mesh source);
       sr_ref_mesh map;
-      map = copy_map(epoch_map[epoch]);
+      map = copy_map(source);
       if (change.is_link) map.set_link_down(coords[change.node], sr_port_t'(change.port_index + 1), change.value);
       else map.set_node_faulty(coords[change.node], change.value);
       map.compute_labels();
-      epoch_map[epoch] = map;
-      masked_valid[epoch] = 0;
+      return map;
+    endfunction
+
+    function bit same_faults(sr_ref_mesh a, sr_ref_mesh b);
+      foreach (a.faulty[i]) if (a.faulty[i] != b.faulty[i]) return 0;
+      foreach (a.link_is_down[i]) if (a.link_is_down[i] != b.link_is_down[i]) return 0;
+      for (int unsigned n = 0; n < num_nodes; n++) if (left_out_of(a, n) != left_out_of(b, n)) return 0;
+      return 1;
+    endfunction
+
+    function bit left_out_of(sr_ref_mesh map, int unsigned node);
+      sr_tb_flag_mesh flagged;
+      if (!$cast(flagged, map)) return 0;
+      return flagged.left_out[node];
+    endfunction
+
+    // The newest set goes last, and an older set with the same faults goes.
+    // A set with routers left out as flagged never becomes the epoch's map,
+    // which later instances copy.
+    function void push_label_set(sr_epoch_t epoch, sr_ref_mesh map);
+      sr_tb_flag_mesh flagged;
+      for (int k = label_sets[epoch].size() - 1; k >= 0; k--)
+        if (same_faults(label_sets[epoch][k], map)) begin
+          label_sets[epoch].delete(k);
+          masked_sets[epoch].delete(k);
+        end
+      label_sets[epoch].push_back(map);
+      masked_sets[epoch].push_back(null);
+      if (!$cast(flagged, map)) epoch_map[epoch] = map;
+    endfunction
+
+    // Every router of the epoch sees the change
+    function void apply_change(sr_tb_change change, sr_epoch_t epoch);
+      sr_ref_mesh sets[$];
+      sets = label_sets[epoch];
+      label_sets[epoch].delete();
+      masked_sets[epoch].delete();
+      foreach (sets[k]) if (sets[k] != epoch_map[epoch]) push_label_set(epoch, changed_map(change, sets[k]));
+      push_label_set(epoch, changed_map(change, epoch_map[epoch]));
+    endfunction
+
+    // Some routers of the epoch see the change on top of its newest set
+    function void add_label_set(sr_tb_change change, sr_epoch_t epoch);
+      push_label_set(epoch, changed_map(change, epoch_map[epoch]));
     endfunction
 
     // The change belongs to the epoch its trigger router started and to every
@@ -1345,8 +1491,75 @@ package sr_tb_pkg;
       changes[index].claimed = 1;
     endfunction
 
+    // A held trigger's change reaches the labels of every epoch its router
+    // labels from then on, while other routers can have labeled the same
+    // number without it, so it adds a set to each. An epoch the router
+    // started itself in this cycle takes the change as a trigger's own.
+    function void carry_held(int unsigned index, int unsigned k, sr_epoch_t epoch);
+      if (!epoch_known[epoch] || epoch_generation[epoch] >= changes[index].lowest) return;
+      if (epoch_start_cycle[epoch] == cycle && epoch_starter[epoch] == changes[index].end_node[k]) begin
+        claim(index, epoch);
+        return;
+      end
+      add_label_set(changes[index], epoch);
+      changes[index].claimed = 1;
+      $display("fault change at cycle %0d held at router %s, a label set more for epoch %0d (%0d sets)",
+               changes[index].created, node_str(changes[index].end_node[k]), epoch, label_sets[epoch].size());
+    endfunction
+
+    // A router whose word has behind set is left out as flagged by every
+    // neighbor outside idle whose target beats the flagged word's epoch, and
+    // those neighbors label their target with it unsafe. Each set of routers
+    // left out at once gives the neighbors' epoch a label set.
+    function void flag_step();
+      bit left_out[16][MaxNodes];
+      bit any[16];
+      foreach (left_out[e, n]) left_out[e][n] = 0;
+      foreach (any[e]) any[e] = 0;
+      for (int unsigned n = 0; n < num_nodes; n++) begin
+        if (!word_valid[n] || !last_word[n].behind) continue;
+        for (int q = 1; q <= int'(num_net_ports); q++) begin
+          int unsigned far;
+          sr_epoch_t   epoch;
+          if (!mesh.exists(coords[n], sr_port_t'(q)) || fault_map.link_down(coords[n], sr_port_t'(q))) continue;
+          far = node_index(mesh.neighbor(coords[n], sr_port_t'(q)));
+          epoch = last_word[far].epoch;
+          if (!word_valid[far] || last_word[far].settled != 0 || !epoch_known[epoch] ||
+              !epoch_beats(epoch, last_word[n].epoch))
+            continue;
+          left_out[epoch][n] = 1;
+          any[epoch] = 1;
+        end
+      end
+      for (int e = 0; e < 16; e++) begin
+        sr_tb_flag_mesh map;
+        bit known;
+        if (!any[e]) continue;
+        known = 0;
+        foreach (label_sets[e][k]) begin
+          bit same;
+          same = 1;
+          foreach (epoch_map[e].faulty[i]) if (label_sets[e][k].faulty[i] != epoch_map[e].faulty[i]) same = 0;
+          foreach (epoch_map[e].link_is_down[i])
+            if (label_sets[e][k].link_is_down[i] != epoch_map[e].link_is_down[i]) same = 0;
+          for (int unsigned n = 0; n < num_nodes && same; n++)
+            if (left_out_of(label_sets[e][k], n) != left_out[e][n]) same = 0;
+          if (same) known = 1;
+        end
+        if (known) continue;
+        map = new(num_dims, extent);
+        foreach (epoch_map[e].faulty[i]) map.faulty[i] = epoch_map[e].faulty[i];
+        foreach (epoch_map[e].link_is_down[i]) map.link_is_down[i] = epoch_map[e].link_is_down[i];
+        for (int unsigned n = 0; n < num_nodes; n++) map.left_out[n] = left_out[e][n];
+        map.compute_labels();
+        push_label_set(sr_epoch_t'(e), map);
+        flag_sets++;
+      end
+    endfunction
+
     // Called once per cycle
     function void resolve_step();
+      flag_step();
       for (int i = 0; i < changes.size(); i++) begin
         bit open;
         open = 0;
@@ -1355,12 +1568,34 @@ package sr_tb_pkg;
           if (changes[i].end_state[k] == EndWaiting) begin
             if (cycle - changes[i].created > 400) changes[i].end_state[k] = EndDone;
             else open = 1;
+          end else if (changes[i].end_state[k] == EndHeld) begin
+            int unsigned node;
+            node = changes[i].end_node[k];
+            if (run_epoch[node].size() == 0 || changes[i].version != link_version[changes[i].end_index[k]] ||
+                epoch_generation[run_epoch[node][$]] >= changes[i].lowest) begin
+              changes[i].end_state[k] = EndDone;
+            end else begin
+              if (run_epoch[node][$] != changes[i].end_epoch[k]) begin
+                changes[i].end_epoch[k] = run_epoch[node][$];
+                carry_held(i, k, run_epoch[node][$]);
+              end
+              open = 1;
+            end
           end else if (changes[i].end_state[k] == EndArmed) begin
+            bit held;
             if (run_epoch[changes[i].end_node[k]].size() == 0) begin
               changes[i].end_state[k] = EndDone;
-            end else if (first_word_since(changes[i].end_node[k], changes[i].end_from[k], epoch)) begin
-              changes[i].end_state[k] = EndDone;
-              claim(i, epoch);
+            end else if (first_word_since(changes[i].end_node[k], changes[i].end_from[k], changes[i].is_link, epoch,
+                                          held)) begin
+              if (held) begin
+                changes[i].end_state[k] = EndHeld;
+                changes[i].end_epoch[k] = epoch;
+                carry_held(i, k, epoch);
+                open = 1;
+              end else begin
+                changes[i].end_state[k] = EndDone;
+                claim(i, epoch);
+              end
             end else if (cycle - changes[i].end_from[k] > 4 * HeldTriggerWait) begin
               changes[i].end_state[k] = EndDone;
             end else begin
@@ -1415,7 +1650,7 @@ package sr_tb_pkg;
       far_node = node_index(mesh.neighbor(coords[node], sr_port_t'(port_index + 1)));
       if (fault_map.link_down(coords[node], sr_port_t'(port_index + 1)) == down) return;
       fault_map.set_link_down(coords[node], sr_port_t'(port_index + 1), down);
-      foreach (masked_valid[e]) masked_valid[e] = 0;
+      for (int e = 0; e < 16; e++) forget_masked(sr_epoch_t'(e));
       if (down)
         for (int e = 0; e < 16; e++) begin
           down_after[e].push_back(node * MaxNetPorts + port_index);
@@ -1423,8 +1658,11 @@ package sr_tb_pkg;
         end
 
       // Both ends are triggers, each from its own link_up change
+      link_version[node * MaxNetPorts + port_index]++;
+      link_version[far_node * MaxNetPorts + (port_index ^ 1)]++;
       void'(new_change(1'b1, node, port_index, down));
       index = changes.size() - 1;
+      changes[index].version = link_version[node * MaxNetPorts + port_index];
       changes[index].num_ends = 2;
       changes[index].end_node[0] = node;
       changes[index].end_index[0] = node * MaxNetPorts + port_index;
@@ -1699,14 +1937,17 @@ package sr_tb_pkg;
       if (node_dead[packets[id].dst] || node_removed[packets[id].dst]) return 1;
       if (packets[id].route.sink) return 1;
       for (int e = 0; e < 64; e++)
-        if (epoch_live(sr_epoch_t'(e % 16)) && reroute(sr_epoch_t'(e % 16), e / 16, id, node).sink)
-          return 1;
+        if (epoch_live(sr_epoch_t'(e % 16)))
+          foreach (label_sets[e % 16][k])
+            if (reroute(sr_epoch_t'(e % 16), k, e / 16, id, node).sink) return 1;
       for (int e = 0; e < 16; e++) begin
         int unsigned ports[$];
         if (!epoch_live(sr_epoch_t'(e))) continue;
         down_ports(sr_epoch_t'(e), node, ports);
-        for (int unsigned subset = 1; subset + 1 < (1 << ports.size()); subset++)
-          if (reroute_from(sr_epoch_t'(e), partly_masked(sr_epoch_t'(e), ports, subset), id, node).sink) return 1;
+        foreach (label_sets[e][k])
+          for (int unsigned subset = 1; subset + 1 < (1 << ports.size()); subset++)
+            if (reroute_from(sr_epoch_t'(e), partly_masked(sr_epoch_t'(e), k, ports, subset), id, node).sink)
+              return 1;
       end
       return 0;
     endfunction
@@ -1764,6 +2005,8 @@ package sr_tb_pkg;
                affected_count, lost, poisoned, whole_unconfirmed);
       $display("packets to or from a dead node not delivered: %0d, sunk by routing failure: %0d, heads re-routed: %0d, ordered packets restored by the NI: %0d",
                excluded_count, sunk_count, reroutes_seen, ordered_restored);
+      $display("label sets with flagged routers left out: %0d, next routes that match only a set other than the newest of their epoch: %0d, re-routes under the active epoch of a labeling router only: %0d",
+               flag_sets, earlier_set_hops, active_reroutes);
       $display("records read: %0d routing failure, %0d cut, %0d unconfirmed, %0d truncation, %0d epoch change",
                record_kinds[0], record_kinds[1], record_kinds[2], record_kinds[3], record_kinds[4]);
       `SR_CHECK(record_errors == 0, $sformatf("%0d records with no packet they are allowed for, first: %s",
@@ -1821,7 +2064,7 @@ package sr_tb_pkg;
       // Routers start again from epoch 0 on the fault-free mesh
       foreach (epoch_known[e]) epoch_known[e] = 0;
       epoch_known[0] = 1;
-      epoch_map[0] = mesh;
+      set_only_map(0, mesh);
       epoch_generation[0] = ++generation;
       epoch_start_cycle[0] = -1000;
       newest_epoch = '0;
