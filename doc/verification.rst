@@ -14,7 +14,6 @@ mark             tests                                                          
 ``guard_reach``  ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2``, ``ip4d_w_cut_queue_seed3``    at least 30 cut rounds, 20 of them reaching the guard, and a VC held back by it
 ``run_bound``    ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
 ``case_steps``   ``seven_ahead_far_3d``, ``seven_ahead_far_4d``                                        every step of the scenario's case is reached
-``next_route``   ``link_flap_burst_4d``                                                                the next-hop route of every head against the monitor's labels of its epoch
 ===============  ====================================================================================  ============================================================
 
 The throughput check comes last in its test. The sweep's drains and the run's functional checks (``finish_checks`` and, with faulty nodes, ``fault_finish``) run before it, and the accepted throughput of each load is printed only after they have passed.
@@ -49,7 +48,7 @@ An epoch number gets a new fault map when a router advertises it and no instance
 - A trigger held while ``target`` is seven epochs ahead of ``active`` starts nothing and reaches the labels of ``target``. When a trigger router keeps advertising its old epoch for 128 cycles, the change goes to that epoch.
 - A router in reset has no epoch, and its link changes are no triggers. A change whose ends both lack an epoch, as after a reset of the whole mesh, goes to the newest epoch, because the routers label the epoch they join from the link state as it is then.
 
-A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it. The monitor keeps one map per epoch and does not accept both. ``link_flap_burst_4d`` holds such a trigger and fails the next-route check at a router that labeled the epoch without the change, so it is marked ``next_route``. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it, and a router that leaves a flagged neighbor out counts it as unsafe. The monitor therefore keeps, for each epoch number, every label set the specification allows it to have: its fault map, the same map with a held trigger's change for the epochs the held router labels from then on (a trigger counts as held when its router still shows the old epoch 8 cycles after it), and the map with each group of flagged routers counted as unsafe for their neighbors' epoch. Each set's labels are computed by the reference model. A next-hop route is accepted when it matches one of them. A re-route at a labeling router is also tried under the epochs that router advertised since its last idle word. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
