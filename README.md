@@ -88,7 +88,7 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 
 The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from. The reset is timed from the clock tree step on.
 
-The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The layout wrappers of the reconfiguration controller and the label engine had fallen behind the units' ports and did not elaborate, and the output port's wrapper left `toward_o` unconnected, so its logic was dropped. The three wrappers were brought up to date, and the output port and the reconfiguration controller were laid out with them. The label engine and the reconfiguration controller were laid out on this version, with the changes to the epoch rules. The input port row is of the version before those changes: its layout with them was stopped at detailed routing when memory ran out beside the CI run, and was started again. The local input was being laid out when this README was written.
+The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The layout wrappers of the reconfiguration controller and the label engine had fallen behind the units' ports and did not elaborate, and the output port's wrapper left `toward_o` unconnected, so its logic was dropped. The three wrappers were brought up to date, and the output port and the reconfiguration controller were laid out with them. The label engine and the reconfiguration controller were laid out on this version, with the changes to the epoch rules. The input port row is of the version before those changes: its layout with them was killed twice at detailed routing, at about 11.5 GB, when memory ran out beside the CI run and the local input's layout, so the input port is not laid out on this version. The local input's layout was still in detailed routing, with thousands of violations left in its second iteration, when this README was written, so it is not laid out on this version either.
 
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC violations | unrouted nets | run time (min) |
 |---|---|---|---|---|---|---|---|---|---|
