@@ -59,7 +59,7 @@ A test that misses a target of the requirements stays in its list with a mark th
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version (the RTL, tests and documents as they are, before the layout figures of the reconfiguration controller and later units were added to this README) with an empty HOME, on 8 cores shared with two layout runs and other test builds, so that memory ran short and the builds slowed, and it took 9,729 s. Lint, elaboration and the six proofs passed. The tests took 8,280 s and ended with 198 passed, 0 failed and the 11 known issues below, each failing only its named check. All 35 mutant rows that are not waived were killed. The run ended with `239 passed, 0 failed`. The time on an unloaded machine, and on two cores, was not measured. After that run the mesh monitor was changed to hold every label set an epoch number can have (a testbench change only). With it `link_flap_burst_3d` and `link_flap_burst_4d` pass and lost their `next_route` marks. They, `removal_flagged_3d`, `mesh_join_8` and `backpressure` were run again with it and passed, and on its branch 34 of 36 fault and removal tests passed with it while the two `seven_ahead_far` tests failed only their `case_steps` check. The whole suite has not been run again with it.
+`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version (the RTL, tests and documents as they are, before the layout figures of the reconfiguration controller and later units were added to this README) with an empty HOME, on 8 cores shared with two layout runs and other test builds, so that memory ran short and the builds slowed, and it took 9,729 s. Lint, elaboration and the six proofs passed. The tests took 8,280 s and ended with 198 passed, 0 failed and 11 known issues, each failing only its named check. Two of those, the link flap burst tests, pass since the monitor change below. All 35 mutant rows that are not waived were killed. The run ended with `239 passed, 0 failed`. The time on an unloaded machine, and on two cores, was not measured. After that run the mesh monitor was changed to hold every label set an epoch number can have (a testbench change only). With it `link_flap_burst_3d` and `link_flap_burst_4d` pass and lost their `next_route` marks. They, `removal_flagged_3d`, `mesh_join_8` and `backpressure` were run again with it and passed, and on its branch 34 of 36 fault and removal tests passed with it while the two `seven_ahead_far` tests failed only their `case_steps` check. The whole suite has not been run again with it.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
@@ -121,6 +121,6 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered. The proof counts from the cycle after the input VC sees the target's mask of alive neighbors, the second or third cycle of draining, while the specification counts from the first.
-- The VC allocator, the output port, the reconfiguration controller, the input port and the label engine miss setup at the WC corner after `make pnr`, the input port and the label engine also at the BC corner, the reconfiguration controller misses hold by 0.3 ps at the BC corner, and the other five units laid out pass (table above). None of these units had a second timing attempt on this version. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o`. The SDC gives that path 0.40 of the period (750 ps), and the candidate choice on the free mask followed by the output VC arbiters takes about 1,170 ps through some twenty gates. The miss was already 424 ps at floorplan. The output port misses by 104.1 ps, from `sel_i` to `ovc_credit_o`. That path has 0.20 of the period (375 ps), and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses setup by 90.3 ps, from the record queue's valid flags to the record count in `status_o`, which must arrive by 0.40 of the period (750 ps), and, with the run hold of this version, hold by 0.3 ps at the BC corner, from `event_kind_q` to `status_o`. These misses are of the logic, not of placement or of hold repair. The input port misses by 302.0 ps at the WC corner, from a buffer queue's front pointer to `sa_req_o`, and by 15.8 ps at the BC corner, from `va_grant_i` to `sa_req_o`. That output has 0.25 of the period. The paths were not broken down gate by gate on this version. Its layout took 167 minutes with detailed routing at about 11.7 GB, run beside two other layouts and the test builds. The label engine misses by 344.5 ps at the WC corner, from the register of the mesh diameter to `neighbor_word_o` (the count test that picks a lookahead word), and by 42.2 ps at the BC corner, from `epoch_i` to `run_hold_o`, in its first layout with the changes to the epoch rules. No second timing attempt was made. The local input has not been laid out on this version.
+- The VC allocator, the output port, the reconfiguration controller, the input port and the label engine miss setup at the WC corner after `make pnr`, the input port and the label engine also at the BC corner, the reconfiguration controller misses hold by 0.3 ps at the BC corner, and the other five units laid out pass (table above). None of these units had a second timing attempt on this version. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o`. The SDC gives that path 0.40 of the period (750 ps), and the candidate choice on the free mask followed by the output VC arbiters takes about 1,170 ps through some twenty gates. The miss was already 424 ps at floorplan. The output port misses by 104.1 ps, from `sel_i` to `ovc_credit_o`. That path has 0.20 of the period (375 ps), and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses setup by 90.3 ps, from the record queue's valid flags to the record count in `status_o`, which must arrive by 0.40 of the period (750 ps), and, with the run hold of this version, hold by 0.3 ps at the BC corner, from `event_kind_q` to `status_o`. These misses are of the logic, not of placement or of hold repair. The input port misses by 302.0 ps at the WC corner, from a buffer queue's front pointer to `sa_req_o`, and by 15.8 ps at the BC corner, from `va_grant_i` to `sa_req_o`. That output has 0.25 of the period. The paths were not broken down gate by gate on this version. Its layout took 167 minutes with detailed routing at about 11.7 GB, run beside two other layouts and the test builds. The label engine misses by 344.5 ps at the WC corner, from the register of the mesh diameter to `neighbor_word_o` (the count test that picks a lookahead word), and by 42.2 ps at the BC corner, from `epoch_i` to `run_hold_o`, in its first layout with the changes to the epoch rules. The local input has not been laid out on this version.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
 - `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
