@@ -311,37 +311,61 @@ module sr_reconfig
   // RECORD ARBITRATION
 
   // The epoch-change record takes the run cycle, and port records wait in their ports
-  logic       [NumRequesters-1:0] request;
-  logic       [NumRequesters-1:0] grant;
-  sr_record_t [NumRequesters-1:0] offered;
-  sr_record_t                     chosen;
-  sr_record_t                     epoch_record;
-  sr_record_t                     push_record;
-  logic                           offer;
+  logic       [NumRequesters-1:0]                    offering;
+  logic       [NumRequesters-1:0]                    request;
+  logic       [NumRequesters-1:0]                    grant;
+  logic       [NumRequesters-1:0]                    last_q;      // last winner, one-hot
+  logic       [NumRequesters-1:0]                    after_last;  // sources after the last winner
+  logic       [NumRequesters-1:0][NumRequesters-1:0] ahead;       // bit j of row i: j served first
+  sr_record_t [NumRequesters-1:0]                    offered;
+  sr_record_t                                        chosen;
+  sr_record_t                                        epoch_record;
+  sr_record_t                                        push_record;
+  logic                                              offer;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_in_request
     assign in_record_valid[p] = in_record_i[p].valid;
-    assign request[p] = in_record_i[p].valid && !run_q;
+    assign offering[p] = in_record_i[p].valid;
     assign offered[p] = in_record_i[p].record;
   end
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_out_request
     assign out_record_valid[n] = out_record_i[n].valid;
-    assign request[NumPorts+n] = out_record_i[n].valid && !run_q;
+    assign offering[NumPorts+n] = out_record_i[n].valid;
     assign offered[NumPorts+n] = out_record_i[n].record;
   end
 
-  sr_arbiter #(
-      .N        (NumRequesters),
-      .NumLevels(1)
-  ) u_record_arbiter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (request),
-      .level_i('0),
-      .take_i (|grant),
-      .grant_o(grant)
-  );
+  assign request = offering & {NumRequesters{!run_q}};
+
+  // Round robin from the source after the last winner. The service order is decoded from the
+  // last-winner register, so a source's ready is only its valid against the valids ahead of it
+  // and run_q is applied last. This keeps the offer-to-ready path inside the record budget.
+  always_comb begin
+    logic passed;
+    passed = 1'b0;
+    for (int unsigned i = 0; i < NumRequesters; i++) begin
+      after_last[i] = passed;
+      passed |= last_q[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRequesters; i++) begin
+      for (int unsigned j = 0; j < NumRequesters; j++) begin
+        ahead[i][j] = (after_last[j] && !after_last[i]) ||
+            ((after_last[j] == after_last[i]) && (j < i));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumRequesters; i++) begin : g_grant
+    assign grant[i] = request[i] && ((offering & ahead[i]) == '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_q <= '0;
+    else if (grant != '0) last_q <= grant;
+  end
 
   assign in_record_ready_o  = grant[NumPorts-1:0];
   assign out_record_ready_o = grant[NumRequesters-1:NumPorts];
@@ -393,6 +417,18 @@ module sr_reconfig
       .count_o(queue_count)
   );
 
+  // RECORD COUNT
+
+  // The count is kept beside the queue rather than taken from the FIFO, whose population
+  // count of the valid flags is too deep for the status budget
+  logic [QueueCountWidth-1:0] record_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) record_count_q <= '0;
+    else if (push && !pop) record_count_q <= record_count_q + 1'b1;
+    else if (pop && !push) record_count_q <= record_count_q - 1'b1;
+  end
+
   logic            push_q;
   logic            drop_q;
   sr_port_t        event_port_q;
@@ -425,7 +461,7 @@ module sr_reconfig
     status_o.removal_done = removal_done;
     status_o.record_valid = queue_valid;
     status_o.record       = queue_valid ? queue_front : '0;
-    status_o.record_count = RecordCountWidth'(queue_count);
+    status_o.record_count = RecordCountWidth'(record_count_q);
     status_o.record_push  = push_q;
     status_o.record_drop  = drop_q;
     status_o.event_port   = event_port_q;
@@ -580,6 +616,24 @@ module sr_reconfig
   NoPortRecordInRun :
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_q |-> grant == '0);
 
+  // The record grant must match the shared round-robin arbiter it was unrolled from
+  logic [NumRequesters-1:0] reference_grant;
+
+  sr_arbiter #(
+      .N        (NumRequesters),
+      .NumLevels(1)
+  ) u_reference_arbiter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (request),
+      .level_i('0),
+      .take_i (|reference_grant),
+      .grant_o(reference_grant)
+  );
+
+  GrantIsRoundRobin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant == reference_grant);
+
   PushOrDrop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) offer |-> (push ^ drop));
 
@@ -589,6 +643,9 @@ module sr_reconfig
   CountBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       queue_count <= QueueCountWidth'(Cfg.RecordDepth));
+
+  RecordCountIsQueueCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q == queue_count);
 
   // A held record stays offered until it is taken
   for (genvar p = 0; p < NumPorts; p++) begin : g_in_hold

@@ -33,8 +33,11 @@ export PLACE_DENSITY    = 0.60
 
 # Hold is repaired to 25 ps, because the BC hold slack of the unit outputs
 # comes out up to 18 ps lower after detailed routing than the global route
-# estimate the repair works from
-export HOLD_SLACK_MARGIN = 25
+# estimate the repair works from. The reconfiguration controller lost 25 ps
+# on its register-to-status outputs, so it is repaired to 40 ps.
+SR_HOLD_MARGIN_sr_pnr_reconfig = 40
+
+export HOLD_SLACK_MARGIN = $(or $(SR_HOLD_MARGIN_$(DESIGN_NAME)),25)
 
 # Reset timed from the clock tree step on, and the worst paths per corner
 # for make pnr-report
