@@ -78,23 +78,31 @@ module sr_output_port
 
   // CREDIT INPUT REGISTER
 
+  // The credited VC is also registered decoded, which keeps the decode off the credit
+  // output path. Only the checks read the encoded copy.
   logic                       credit_valid_q;
   logic [        VcWidth-1:0] credit_vc_q;
+  logic [         NumVcs-1:0] credit_vc_hit_q;
   logic [CreditInitWidth-1:0] credit_init_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_valid_q <= 1'b0;
-      credit_vc_q    <= '0;
-      credit_init_q  <= '0;
+      credit_valid_q  <= 1'b0;
+      credit_vc_q     <= '0;
+      credit_vc_hit_q <= '0;
+      credit_init_q   <= '0;
     end else if (!link_up_i) begin
-      credit_valid_q <= 1'b0;
-      credit_vc_q    <= '0;
-      credit_init_q  <= '0;
+      credit_valid_q  <= 1'b0;
+      credit_vc_q     <= '0;
+      credit_vc_hit_q <= '0;
+      credit_init_q   <= '0;
     end else begin
       credit_valid_q <= credit_i.valid;
       credit_vc_q    <= credit_i.vc;
-      credit_init_q  <= credit_i.init;
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        credit_vc_hit_q[v] <= credit_i.valid && (credit_i.vc == VcWidth'(v));
+      end
+      credit_init_q <= credit_i.init;
     end
   end
 
@@ -122,7 +130,7 @@ module sr_output_port
     for (int unsigned v = 0; v < NumVcs; v++) begin
       // A VC whose counts were cleared by a drop charges nothing for a grant made before it
       sent[v] = sel_i.valid && (sel_i.vc == VcWidth'(v)) && ready_q[v];
-      credited[v] = credit_valid_q && (credit_vc_q == VcWidth'(v));
+      credited[v] = credit_vc_hit_q[v];
       out_d[v] = out_q[v] + count_t'(sent[v]) - count_t'(credited[v]);
       take[v] = sent[v] && !credited[v] && (out_q[v] >= Reserved);
       give[v] = credited[v] && !sent[v] && (out_q[v] > Reserved);
@@ -168,35 +176,64 @@ module sr_output_port
   // Every compare is taken on the registered counts against constants and the one-bit
   // updates only pick among them, which keeps adders off the allocator path.
   // A grant in the cycle the link falls is dropped at the output register.
-  logic [NumVcs-1:0]      reserved_free;
-  logic [NumVcs-1:0]      share_open;
-  logic [NumVcs-1:0][6:0] share_below;  // index k: share_q below ShareLimit + 3 - k
+  // The grant arrives late, so the credit outputs are worked out for each VC it can charge
+  // and for no grant, and the grant only picks one of these sets at the end.
+  localparam int unsigned NumCases = NumVcs + 1;  // case c charges VC c, the last case none
+
+  logic [  NumVcs-1:0][6:0]        share_below;  // index k: share_q below ShareLimit + 3 - k
+  logic [NumCases-1:0][NumVcs-1:0] case_sent;
+  logic [NumCases-1:0][NumVcs-1:0] case_take;
+  logic [NumCases-1:0][NumVcs-1:0] case_give;
+  logic [NumCases-1:0]             case_pool_take;
+  logic [NumCases-1:0]             case_pool_give;
+  logic [NumCases-1:0][NumVcs-1:0] case_reserved_free;
+  logic [NumCases-1:0][NumVcs-1:0] case_share_open;
+
+  // Kept as a net, so that synthesis maps the grant select after the cases and does not
+  // fold the late grant into their logic
+  (* keep *)
+  logic [NumCases-1:0][NumVcs-1:0] case_credit;
 
   always_comb begin
     for (int unsigned v = 0; v < NumVcs; v++) begin
-      reserved_free[v] = (out_q[v] < Reserved - 1'b1) ||
-          ((out_q[v] == Reserved - 1'b1) && !(sent[v] && !credited[v])) ||
-          ((out_q[v] == Reserved) && credited[v] && !sent[v]);
-
       for (int unsigned k = 0; k < 7; k++) begin
         share_below[v][k] = share_q[v] < share_t'(ShareLimit + 3 - k);
       end
-
-      // Index 3 plus this cycle's change of the share sum
-      unique case ({
-        take[v], give[v], pool_take, pool_give
-      })
-        4'b0010: share_open[v] = share_below[v][5];
-        4'b1010: share_open[v] = share_below[v][6];
-        4'b0001: share_open[v] = share_below[v][1];
-        4'b0101: share_open[v] = share_below[v][0];
-        4'b1011: share_open[v] = share_below[v][4];
-        4'b0111: share_open[v] = share_below[v][2];
-        default: share_open[v] = share_below[v][3];
-      endcase
     end
-    ovc_credit_o = {NumVcs{link_up_q && !reporting_q}} & ready_d &
-        (reserved_free | ({NumVcs{pool_ready_d}} & share_open));
+
+    for (int unsigned c = 0; c < NumCases; c++) begin
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        case_sent[c][v] = (c == v) && ready_q[v];
+        case_take[c][v] = case_sent[c][v] && !credited[v] && (out_q[v] >= Reserved);
+        case_give[c][v] = credited[v] && !case_sent[c][v] && (out_q[v] > Reserved);
+      end
+      case_pool_take[c] = |case_take[c];
+      case_pool_give[c] = |case_give[c];
+
+      for (int unsigned v = 0; v < NumVcs; v++) begin
+        case_reserved_free[c][v] = (out_q[v] < Reserved - 1'b1) ||
+            ((out_q[v] == Reserved - 1'b1) && !(case_sent[c][v] && !credited[v])) ||
+            ((out_q[v] == Reserved) && credited[v] && !case_sent[c][v]);
+
+        // Index 3 plus this cycle's change of the share sum
+        unique case ({
+          case_take[c][v], case_give[c][v], case_pool_take[c], case_pool_give[c]
+        })
+          4'b0010: case_share_open[c][v] = share_below[v][5];
+          4'b1010: case_share_open[c][v] = share_below[v][6];
+          4'b0001: case_share_open[c][v] = share_below[v][1];
+          4'b0101: case_share_open[c][v] = share_below[v][0];
+          4'b1011: case_share_open[c][v] = share_below[v][4];
+          4'b0111: case_share_open[c][v] = share_below[v][2];
+          default: case_share_open[c][v] = share_below[v][3];
+        endcase
+      end
+
+      case_credit[c] = {NumVcs{link_up_q && !reporting_q}} & ready_d &
+          (case_reserved_free[c] | ({NumVcs{pool_ready_d}} & case_share_open[c]));
+    end
+
+    ovc_credit_o = sel_i.valid ? case_credit[sel_i.vc] : case_credit[NumCases-1];
   end
 
   // OUTPUT VC STATE
@@ -510,6 +547,16 @@ module sr_output_port
     assert property (@(posedge clk_i) disable iff (!rst_ni) sent[v] |-> busy_q[v] || claim[v]);
   end
 
+  // The credit case picked by the grant charges exactly what the counters are charged
+  logic [VcWidth:0] picked_case;
+
+  assign picked_case = sel_i.valid ? {1'b0, sel_i.vc} : (VcWidth + 1)'(NumCases - 1);
+
+  PickedCaseMatchesCharge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      case_sent[picked_case] == sent && case_take[picked_case] == take &&
+      case_give[picked_case] == give);
+
   FlitMatchesSelect :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_i.valid |->
       xbar_flit_i.valid && (xbar_flit_i.vc == sel_i.vc));
@@ -529,6 +576,10 @@ module sr_output_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) flit_o.valid |-> link_up_q);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_credit_check
+    CreditDecodeMatches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        credit_vc_hit_q[v] == (credit_valid_q && (credit_vc_q == VcWidth'(v))));
+
     ReservedOnlyBeforePool :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !pool_ready_q |-> out_q[v] <= Reserved);
   end
