@@ -104,6 +104,7 @@ module sr_label_engine
 
   // STRAPS
 
+  count_t                   diameter_d;
   count_t                   diameter_q;
   logic   [NumNetPorts-1:0] exists_d;
   logic   [NumNetPorts-1:0] exists_q;  // a neighbor lies inside the mesh on this port
@@ -114,6 +115,8 @@ module sr_label_engine
     assign exists_d[2*d]   = node_i[d] < extent_i[d];
     assign exists_d[2*d+1] = node_i[d] != '0;
   end
+
+  assign diameter_d = count_t'(diameter(NumDims, extent_i));
 
   assign face_d[0] = ({1'b0, node_i[LastLd]} + 1'b1) == {1'b0, extent_i[LastLd]};
   assign face_d[1] = node_i[LastLd] == CoordWidth'(1);
@@ -128,7 +131,7 @@ module sr_label_engine
       exists_q   <= '0;
       face_q     <= '0;
     end else begin
-      diameter_q <= count_t'(diameter(NumDims, extent_i));
+      diameter_q <= diameter_d;
       exists_q   <= exists_d;
       face_q     <= face_d;
     end
@@ -143,22 +146,31 @@ module sr_label_engine
   logic        [NumNetPorts-1:0] link_up_q;
   logic        [NumNetPorts-1:0] link_change;
 
+  sr_sb_word_t [NumNetPorts-1:0] rx_word_d;
+  logic        [NumNetPorts-1:0] known_d;
+
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_rx
+    always_comb begin
+      rx_word_d[n] = rx_word_q[n];
+      known_d[n]   = known_q[n];
+      if (!link_up_i[n]) begin
+        rx_word_d[n] = '0;
+        known_d[n]   = 1'b0;
+      end else if (sideband_i[n].valid) begin
+        rx_word_d[n] = sideband_i[n].word;
+        known_d[n]   = 1'b1;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rx_word_q[n] <= '0;
         rx_new_q[n]  <= 1'b0;
         known_q[n]   <= 1'b0;
-      end else if (!link_up_i[n]) begin
-        rx_word_q[n] <= '0;
-        rx_new_q[n]  <= 1'b0;
-        known_q[n]   <= 1'b0;
       end else begin
-        rx_new_q[n] <= sideband_i[n].valid;
-        if (sideband_i[n].valid) begin
-          rx_word_q[n] <= sideband_i[n].word;
-          known_q[n]   <= 1'b1;
-        end
+        rx_word_q[n] <= rx_word_d[n];
+        rx_new_q[n]  <= link_up_i[n] && sideband_i[n].valid;
+        known_q[n]   <= known_d[n];
       end
     end
   end
@@ -228,6 +240,10 @@ module sr_label_engine
   end
 
   // The controller adopts the offered word while alone, and that start ends the mark
+  logic alone_d;
+
+  assign alone_d = (epoch_valid && (link_up_q == '0)) || (alone_q && !(start_i && offered_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       newer_valid_q <= 1'b0;
@@ -239,10 +255,61 @@ module sr_label_engine
       newer_valid_q <= newer_any && !start_i;
       newer_epoch_q <= newer_pick;
       offered_q     <= newer_valid_q;
-      alone_q       <= (epoch_valid && (link_up_q == '0)) || (alone_q && !(start_i && offered_q));
+      alone_q       <= alone_d;
       relabel_q     <= !start_i && (relabel_q || (|active_differs));
     end
   end
+
+  // EPOCH TABLES
+
+  // The far and flagged tests of the last words are kept for every epoch value, built from
+  // the next state of the words, so the run hold and the behind flag of the own word only
+  // index a table by the epoch state instead of comparing after it arrives.
+  localparam int unsigned NumEpochs = 1 << EpochWidth;
+
+  typedef logic [NumEpochs-1:0] epoch_set_t;
+
+  epoch_set_t                   behind_set_d;
+  epoch_set_t                   behind_set_q;  // targets under which a port is flagged behind
+  epoch_set_t [NumNetPorts-1:0] far_active_d;
+  epoch_set_t [NumNetPorts-1:0] far_active_q;  // actives the last word lies eight or more after
+  epoch_set_t [NumNetPorts-1:0] far_target_d;
+  epoch_set_t [NumNetPorts-1:0] far_target_q;  // targets the last word beats
+  logic       [NumNetPorts-1:0] far_fast;
+  logic                         far_any;
+
+  always_comb begin
+    behind_set_d = '0;
+    for (int unsigned n = 0; n < NumNetPorts; n++) begin
+      for (int unsigned e = 0; e < NumEpochs; e++) begin
+        sr_epoch_t ahead;
+        ahead = rx_word_d[n].epoch - sr_epoch_t'(e);
+        far_active_d[n][e] = known_d[n] && !alone_d && ahead[EpochWidth-1];
+        far_target_d[n][e] = epoch_beats(rx_word_d[n].epoch, sr_epoch_t'(e));
+        if (known_d[n] && !alone_d && rx_word_d[n].behind &&
+            epoch_beats(sr_epoch_t'(e), rx_word_d[n].epoch))
+          behind_set_d[e] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_set_q <= '0;
+      far_active_q <= '0;
+      far_target_q <= '0;
+    end else begin
+      behind_set_q <= behind_set_d;
+      far_active_q <= far_active_d;
+      far_target_q <= far_target_d;
+    end
+  end
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_far_fast
+    assign far_fast[n] = far_active_q[n][epoch_i.active] && far_target_q[n][epoch_i.target];
+  end
+
+  assign far_any = epoch_valid && (|far_fast);
 
   assign newer_valid_o = newer_valid_q;
   assign newer_epoch_o = newer_epoch_q;
@@ -254,6 +321,7 @@ module sr_label_engine
   sr_sb_word_t [1:0][NumNetPorts-1:0] bank_word_q;
   logic        [1:0][NumNetPorts-1:0] bank_valid_q;
   logic        [1:0][NumNetPorts-1:0] bank_stable_q;  // kept word shows stable labels
+  logic        [1:0][NumNetPorts-1:0] bank_near_q;  // kept count is diameter - 1 or more
   logic                               active_bank_q;
   logic                               active_bank;
   logic                               target_bank;
@@ -268,6 +336,7 @@ module sr_label_engine
 
   logic [NumNetPorts-1:0] target_match;
   logic [NumNetPorts-1:0] rx_stable;  // last word received shows stable labels
+  logic [NumNetPorts-1:0] rx_near;  // last count received is diameter - 1 or more
   logic [NumNetPorts-1:0] target_hit;
   logic [NumNetPorts-1:0] active_hit;
   logic [NumNetPorts-1:0] word_differs;
@@ -281,6 +350,7 @@ module sr_label_engine
 
     assign target_match[n] = rx_word_q[n].epoch == epoch_i.target;
     assign rx_stable[n] = rx_word_q[n].stability == diameter_q;
+    assign rx_near[n] = ({1'b0, rx_word_q[n].stability} + 1'b1) >= {1'b0, diameter_q};
     assign target_hit[n] = rx_new_q[n] && labeling && target_match[n];
     assign active_hit[n]   = rx_new_q[n] && epoch_valid && !target_hit[n] &&
         (rx_word_q[n].epoch == epoch_i.active);
@@ -330,6 +400,7 @@ module sr_label_engine
         if (!rst_ni) begin
           bank_valid_q[b][n]  <= 1'b0;
           bank_stable_q[b][n] <= 1'b0;
+          bank_near_q[b][n]   <= 1'b0;
           bank_word_q[b][n]   <= '0;
         end else if (link_change[n]) begin
           bank_valid_q[b][n] <= 1'b0;
@@ -337,6 +408,7 @@ module sr_label_engine
           // The last word of the new epoch seeds the cleared bank, but is not fresh
           bank_valid_q[b][n]  <= known_q[n] && target_match[n];
           bank_stable_q[b][n] <= rx_stable[n];
+          bank_near_q[b][n]   <= rx_near[n];
           bank_word_q[b][n]   <= rx_word_q[n];
         end else if (start_i && (bank_word_q[b][n].epoch == epoch_i.target)) begin
           // An adopted epoch can equal the active one, and only the target bank keeps it
@@ -344,6 +416,7 @@ module sr_label_engine
         end else if (is_target ? target_hit[n] : active_hit[n]) begin
           bank_valid_q[b][n]  <= 1'b1;
           bank_stable_q[b][n] <= rx_stable[n];
+          bank_near_q[b][n]   <= rx_near[n];
           bank_word_q[b][n]   <= rx_word_q[n];
         end
       end
@@ -507,9 +580,20 @@ module sr_label_engine
   assign count_cap  = {1'b0, peer_min_q} + 1'b1;
   assign count_next = (count_cap < count_step) ? count_t'(count_cap) : count_t'(count_step);
 
+  // The stable test is registered with the count, so stable_o waits only on the phase
+  count_t count_d;
+  logic   at_diameter_q;  // count_q equals diameter_q
+
+  always_comb begin
+    count_d = count_q;
+    if (start_i || !labeling || changed_q) count_d = '0;
+    else if (round_done) count_d = count_next;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q         <= '0;
+      at_diameter_q   <= 1'b1;
       fresh_q         <= '0;
       shadow_label_q  <= '0;
       shadow_usable_q <= '0;
@@ -518,15 +602,10 @@ module sr_label_engine
       shadow_label_q  <= label_next_q;
       shadow_usable_q <= usable_next_q;
       shadow_alive_q  <= alive_next_q;
-      if (start_i || !labeling || changed_q) begin
-        count_q <= '0;
-        fresh_q <= '0;
-      end else if (round_done) begin
-        count_q <= count_next;
-        fresh_q <= '0;
-      end else begin
-        fresh_q <= fresh_all;
-      end
+      count_q         <= count_d;
+      at_diameter_q   <= count_d == diameter_d;
+      if (start_i || !labeling || changed_q || round_done) fresh_q <= '0;
+      else fresh_q <= fresh_all;
     end
   end
 
@@ -539,8 +618,8 @@ module sr_label_engine
     else behind_seen_q <= (|rx_behind) || (behind_seen_q && !round_done && labeling);
   end
 
-  assign stable_o   = labeling && !start_i && (count_q == diameter_q);
-  assign run_hold_o = behind_seen_q || (|rx_behind);
+  assign stable_o   = labeling && !start_i && at_diameter_q;
+  assign run_hold_o = behind_seen_q || (labeling && behind_set_q[epoch_i.target]);
 
   // ACTIVE LABELS
 
@@ -631,7 +710,7 @@ module sr_label_engine
     shadow_word.alive[NumNetPorts-1:0] = shadow_alive_q & link_up_i;
     shadow_word.stability = count_q;
     shadow_word.removal = removal_target_q;
-    shadow_word.behind = labeling && (|rx_far);
+    shadow_word.behind = labeling && far_any;
 
     active_word = '0;
     active_word.epoch = epoch_i.active;
@@ -660,20 +739,40 @@ module sr_label_engine
   logic        [NumNetPorts-1:0] look_valid_q;
   sr_sb_word_t [NumNetPorts-1:0] look_word_q;
 
-  assign draining = labeling && (epoch_i.phase == EpochDraining);
+  // A start always enters labeling, so start_i is left out of the draining test
+  assign draining = held_q && (epoch_i.phase == EpochDraining);
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_route_word
-    logic [1:0] final_hit;
+    logic        [1:0] final_hit;
+    logic        [1:0] kept_final;  // kept word qualifies once its epoch is the route epoch
+    logic        [1:0] route_match;  // kept word has the route epoch
+    logic              same_epoch;  // both kept words have one epoch
+    sr_sb_word_t       look_held;
+    sr_sb_word_t [1:0] pick;  // word shown when that bank has the route epoch
 
+    // A stable count is also a near one
     for (genvar b = 0; b < 2; b++) begin : g_hit
-      logic near_stable;
-      assign near_stable = ({1'b0, bank_word_q[b][n].stability} + 1'b1) >= {1'b0, diameter_q};
-      assign final_hit[b] = bank_valid_q[b][n] && (bank_word_q[b][n].epoch == epoch_i.route) &&
-          (bank_stable_q[b][n] || (draining && near_stable));
+      assign kept_final[b] = bank_valid_q[b][n] &&
+          (draining ? bank_near_q[b][n] : bank_stable_q[b][n]);
+      assign route_match[b] = bank_word_q[b][n].epoch == epoch_i.route;
+      assign final_hit[b] = kept_final[b] && route_match[b];
     end
 
     assign route_final[n] = |final_hit;
     assign route_word[n] = final_hit[0] ? bank_word_q[0][n] : bank_word_q[1][n];
+
+    // The words are picked for each bank before the epoch compare, so the compare only
+    // selects among them at the end. Bank 1 matches along with bank 0 exactly when both
+    // hold one epoch.
+    assign same_epoch = bank_word_q[0][n].epoch == bank_word_q[1][n].epoch;
+    assign look_held = look_valid_q[n] ? look_word_q[n] : '0;
+
+    always_comb begin
+      if (kept_final[0]) pick[0] = bank_word_q[0][n];
+      else if (kept_final[1] && same_epoch) pick[0] = bank_word_q[1][n];
+      else pick[0] = look_held;
+      pick[1] = kept_final[1] ? bank_word_q[1][n] : look_held;
+    end
 
     // A far word is judged before the serial order, which cannot compare it with the route
     // epoch. Its stable labels are final, and a head routed from them carries its epoch.
@@ -697,11 +796,10 @@ module sr_label_engine
     end
 
     always_comb begin
-      neighbor_word_o[n] = '0;
-      if (link_up_i[n]) begin
-        if (route_final[n]) neighbor_word_o[n] = route_word[n];
-        else if (look_valid_q[n]) neighbor_word_o[n] = look_word_q[n];
-      end
+      if (route_match[0]) neighbor_word_o[n] = pick[0];
+      else if (route_match[1]) neighbor_word_o[n] = pick[1];
+      else neighbor_word_o[n] = look_held;
+      if (!link_up_i[n]) neighbor_word_o[n] = '0;
     end
   end
 
@@ -851,6 +949,11 @@ module sr_label_engine
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           bank_valid_q[b][n] |->
           bank_stable_q[b][n] == (bank_word_q[b][n].stability == diameter_q));
+
+      BankNearFlag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          bank_valid_q[b][n] |-> bank_near_q[b][n] ==
+          (({1'b0, bank_word_q[b][n].stability} + 1'b1) >= {1'b0, diameter_q}));
     end
 
     OneBankPerEpoch :
@@ -869,6 +972,21 @@ module sr_label_engine
 
   CountBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= diameter_q);
+
+  AtDiameterKept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      at_diameter_q == (count_q == diameter_q));
+
+  // The epoch tables give the same answers as the direct tests of the last words
+  BehindSetKept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (labeling && behind_set_q[epoch_i.target]) == (|rx_behind));
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_far_kept
+    FarTableKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (epoch_valid && far_fast[n]) == rx_far[n]);
+  end
 
   CountClearedOnStart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |=> count_q == '0);

@@ -139,14 +139,20 @@ switch $::env(DESIGN_NAME) {
     arrives register {override_i removal_i epoch_i start_i run_i}
     arrives gated {toward_i}
     departs register {newer_valid_o newer_epoch_o settled_o peers_clear_o}
-    departs gated {stable_o run_hold_o label_o}
+    departs gated {stable_o label_o}
     departs label {own_word_o neighbor_word_o port_up_o}
+    # The controller reads the run hold only in its run decision, a short
+    # path, so the hold may arrive 0.20 of the period after a gated signal.
+    # The controller's input takes the same arrival.
+    output_by [expr {1.0 - ($arrival(gated) + 0.20)}] {run_hold_o}
   }
   sr_pnr_reconfig {
     pin_inputs {extent_i link_up_i}
     pin_outputs {epoch_change_o}
     arrives register {newer_valid_i newer_epoch_i settled_i peers_clear_i cmd_i}
-    arrives gated {stable_i run_hold_i label_i toward_i eject_empty_i}
+    arrives gated {stable_i label_i toward_i eject_empty_i}
+    # Run hold arrival, given with the label engine's output above
+    input_at [expr {$arrival(gated) + 0.20}] {run_hold_i}
     arrives record {drain_i empty_i in_record_i out_record_i}
     departs register {epoch_o start_o run_o inject_enable_o ordered_hold_o}
     departs grant {in_record_ready_o out_record_ready_o}
