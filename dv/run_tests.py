@@ -18,6 +18,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("SR_BUILD_DIR", os.path.join(ROOT, "build"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 COVERAGE = os.environ.get("SR_COVERAGE") == "1"
+# C++ optimization level that overrides every build's own, e.g. -O0 for the mutant rows
+OPT_LEVEL = os.environ.get("SR_OPT", "")
 DEFAULT_TIMEOUT = 900
 DURATIONS = os.path.join(ROOT, "dv", "tests", "durations.txt")
 
@@ -138,6 +140,10 @@ def build_one(name, spec, jobs):
                "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                "--x-initial", "unique", "--top-module", spec["top"],
                "-Mdir", outdir, "-o", "sim"] + parallel + ["-CFLAGS", "-O1"] + args
+    # The compiler takes the last -O it is given, so a level in the build's options or in
+    # SR_OPT wins over the default
+    if OPT_LEVEL:
+        command += ["-CFLAGS", OPT_LEVEL]
     if COVERAGE:
         command += ["--coverage-line", "--coverage-user"] + cover_sources(spec["args"])
     log = os.path.join(BUILD, "logs", f"build_{name}.log")
@@ -394,7 +400,7 @@ def main():
                 elif status == "KNOWN":
                     known += 1
                     measures += found
-                    print(f"KNOWN {test['name']}: {reason} {seconds:.0f}s", flush=True)
+                    print(f"KNOWN {test['name']}: {reason} {seconds:.0f}s, {cpu:.0f}s CPU", flush=True)
                 else:
                     # Figures of a run that failed are not stated, its log keeps them
                     failed += 1
