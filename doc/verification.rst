@@ -6,22 +6,23 @@ The testbench is written in SystemVerilog classes and runs in Verilator 5.052. T
 
 A test that misses a target of the requirements stays in its list with a mark that names the one check it misses, for example ``xfail=throughput``. A check named by a mark puts its name in brackets at the head of its failure reason. The runner counts a marked test as known, neither passed nor failed, only when the run ended at the testbench's own ``$fatal`` and its one failure report is that check. A time-out, a crash, the cycle watchdog, a fired assertion, a soft check or a failure of any other check fails the test, and so does a failure that does not name the check of the mark. A bare ``xfail`` is refused. The runner keeps the figures of tests that passed or failed only their named check, and leaves out those of a failed test.
 
-===============  ====================================================================================  ============================================================
-mark             tests                                                                                 check
-===============  ====================================================================================  ============================================================
-``throughput``   ``uniform_3d_seed21``, ``uniform_3d_seed22``                                          peak accepted throughput against 0.60 of the bisection bound
-``throughput``   ``three_faulty_nodes_3d``                                                             peak accepted throughput per live node against 0.45
-``guard_reach``  ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2``, ``ip4d_w_cut_queue_seed3``    at least 30 cut rounds, 20 of them reaching the guard, and a VC held back by it
-``run_bound``    ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
-``case_steps``   ``seven_ahead_far_3d``, ``seven_ahead_far_4d``                                        every step of the scenario's case is reached
-===============  ====================================================================================  ============================================================
+===================  ====================================================================================  ============================================================
+mark                 tests                                                                                 check
+===================  ====================================================================================  ============================================================
+``throughput``       ``uniform_3d_seed21``, ``uniform_3d_seed22``                                          peak accepted throughput against 0.60 of the bisection bound
+``throughput``       ``three_faulty_nodes_3d``                                                             peak accepted throughput per live node against 0.45
+``guard_reach``      ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2``, ``ip4d_w_cut_queue_seed3``    at least 30 cut rounds, 20 of them reaching the guard, and a VC held back by it
+``run_bound``        ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
+``case_steps``       ``seven_ahead_far_3d``, ``seven_ahead_far_4d``                                        every step of the scenario's case is reached
+``removed_counted``  ``label_3d_removal_flagged``, ``label_4d_removal_flagged``                            no word of a router names a removed neighbor that it counts in its rounds as safe and not removed
+===================  ====================================================================================  ============================================================
 
 The throughput check comes last in its test. The sweep's drains and the run's functional checks (``finish_checks`` and, with faulty nodes, ``fault_finish``) run before it, and the accepted throughput of each load is printed only after they have passed.
 
 Reference model
 ===============
 
-``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port and VC, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. A closure helper adds to the dependency graph every hop of every packet state reachable for a destination, including the re-route of a head at any router it waits at. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
+``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port and VC, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. For a port that a router leaves out of its rounds, far or flagged, the label bench marks the port in its own copy of that map, so the neighbor there counts as faulty when the last word received from it advertises removal. The labels of a left-out neighbor that advertises no removal (safe when far, unsafe when flagged) are not modeled, and the bench marks no such port. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. A closure helper adds to the dependency graph every hop of every packet state reachable for a destination, including the re-route of a head at any router it waits at. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
 
 Testbenches
 ===========
@@ -117,6 +118,7 @@ test                              purpose
 ``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
 ``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
 ``label_*_far_eight_drain*``      a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
+``label_*_removal_*``             a node completes its removal on one side of a cut mesh, and one link rises between it and a router of the other side eight epochs behind it, so the router leaves the node out as far (``removal_far``) or flagged (``removal_flagged``) with no word of its target kept from it. Its labels, ``alive`` and ``usable`` are compared with the model in draining and after its first run, and in every cycle neither its own word of the route epoch nor a neighbor's lookahead word of it may name the node (``removed_alive``)
 ================================  =================================================================================================
 
 A head arrives on either VC of a network port, so the route compute sweeps drive ``arrival_vc_i`` with both values there and with VC0 at the local port. Only the 4D hold reads that VC. Run once with a copy of the model that ignores the arrival VC it is given, ``route_compute_mesh_4d`` finds 169,920 of its 24,702,768 routes different from the RTL.
@@ -129,6 +131,20 @@ The ``reroute_suspect``, ``unused_port``, ``held_port`` and ``cut_queue`` scenar
 - Unused rounds. A port out of use has ``port_up_i`` low and a zero lookahead word. Its stable word has random masks. In 84 of the 120 rounds of ``ip3d_x_unused_port_seed1`` and 94 of the 120 of ``ip3d_y_unused_port_seed2`` the zero word gives another next-hop route than the stable word, so a head forwarded with the route computed at its decode would fail the route check in those rounds.
 - Held rounds. A held port has ``ovc_free_i`` and ``ovc_credit_i`` low with ``port_up_i`` high, and the allocator model grants no VC on it. The speculative request of a head whose preferred output VC is held is not checked at the port. The allocator bench takes the rule that a speculative request needs a free VC with a credit as the allocators' own (such a request does not compete), and the signals between the units are not specified.
 - Cut rounds. The node is placed inside the mesh so that every network port exists. Each cut packet has 3 to 6 flits and one candidate on a port of its own, and that port falls in the cycle after the packet's tail is read. The controller takes no record until 12 cycles after two cut records first wait, or until every cut tail has been read, and then takes one in every cycle. A record counts as waiting from the cycle after the one in which the specification queues it, which gives the guard one cycle of slack, and a record on offer does not count as waiting, because it has left the queue (Fault records). With that count no round of this scenario has two records behind the one on offer while a VC that holds an output VC has a flit to send, so the guard never holds a worm back and the test's own check that the guard was reached (``guard_reach``) fails. The three tests carry a mark for that check until the scenario reaches that state.
+
+Head epochs
+-----------
+
+The bench takes the lookahead words of a head's candidate ports in the cycle of the head's first VC request after its decode or re-route, which it takes as the cycle in which the next-hop routes are computed (Heads and epochs). A forwarded head must carry the epoch of the chosen candidate's word from that cycle, and its route must be the one computed from the same word. No other epoch is accepted, so there is no window in which either of two epochs passes: a word that changes in that very cycle must be taken new, and one that changes after it must not be taken. Outside the round scenarios a word moves on a random port in a quarter of the cycles and on a candidate port of a new head two cycles after the head is on the pins. A test that forwards 20 heads or more fails unless one of them carried an epoch other than the route epoch and, outside the rounds, one chosen word changed in the cycle of the next-hop routes and one between that cycle and the read.
+
+Removal across a join
+=====================
+
+The ``removal_far`` and ``removal_flagged`` scenarios of ``tb_label_mesh`` check the rule of Sideband that a neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty. The mesh is cut between x = 1 and x = 2 (x = 0 and x = 1 in 4D), the high-side neighbor of the router at (1,1,1) ((0,1,1,1) in 4D) completes its removal, and ``OVERRIDE`` writes on ports that a corner lacks step the two parts until the node runs eight epochs after the router. The link between them then rises. When bit 3 of the node's next epoch is set, its words are far at the router until the router has run its target. Otherwise the node falls behind and its words are flagged. Either way the router keeps no word of its target epoch from the node while it leaves the node out. The router's y+ link is down, so it is unsafe in xy+ exactly when it counts the node as faulty, and a drain bit holds it in draining for up to 500 cycles after the rise.
+
+The bench compares the router's labels, ``alive`` and ``usable`` with the model in its second cycle of draining with the node left out and in the cycle after its first run. In every cycle its own word of the route epoch, and every lookahead word that a neighbor has taken of it, must have the node's ``alive`` bit and ``usable`` bits clear (``removed_alive``). On a copy of the RTL without the rule all four tests fail that check. In 4D the y- neighbor has taken a word of the router's target with a count of 7 that shows the node alive (``label_4d_removal_far`` at cycle 10591, ``label_4d_removal_flagged`` at cycle 6540). In 3D ``label_3d_removal_far`` fails at cycle 11402, where the x- neighbor has taken a word of the router's target with a count of 8 that shows the node alive, and ``label_3d_removal_flagged`` fails at cycle 7083, in the router's own word while it drains.
+
+``label_3d_removal_flagged`` and ``label_4d_removal_flagged`` also fail with the rule and carry a mark. The node runs its own epochs while it leaves the router out as far, and between them its idle word has ``behind`` clear and an epoch that the router's target beats. The router then counts the node in its rounds as safe and not removed, because no word of the target is kept from it (Sideband), and its own word of the route epoch shows the node alive while it drains (cycle 7115 in 3D, 6589 in 4D). The check is named ``removed_counted`` when the node was counted in this way in that cycle or the four before it. Here the router's labels change with the node, so its count is cleared and it returns to labeling. By the specification's rules a router whose labels do not depend on the node would stay in draining with the node alive for as long as that idle word is the last one, after the node's removal is complete, which the argument of Node removal does not allow for.
 
 Output port testbench
 =====================

@@ -23,6 +23,8 @@ module tb_label_mesh
   // The specification gives no latency from a received word to its use as a lookahead word, so
   // the bench allows this many cycles after the cycle the word is judged in
   localparam int FarTakeCycles = 3;
+  // Cycles after the removed node last counted as safe in which the router's words may still show it
+  localparam int CountedCycles = 4;
   localparam int unsigned Sizes[MaxDims] = '{SizeX, SizeY, SizeZ, SizeW};
 
   function automatic sr_coords_t node_coords(int unsigned id);
@@ -152,6 +154,28 @@ module tb_label_mesh
     assign epoch_state[n] = epoch;
     assign active_label[n] = own_label;
   end
+
+  // A neighbor left out of the rounds, far or flagged, counts as faulty at that router when its
+  // last word advertises removal, whatever that word's epoch. The labels of a left-out neighbor
+  // that advertises no removal (safe when far, unsafe when flagged) are not modeled, so only
+  // ports whose last word advertises removal are marked.
+  class sr_left_out_map extends sr_ref_label_map;
+    bit left_out[];      // node * MaxNetPorts + port - 1
+    bit last_removal[];  // removal flag of the last word received there
+
+    function new(int unsigned num_dims, sr_coords_t extent);
+      super.new(num_dims, extent);
+      left_out = new[num_nodes * MaxNetPorts];
+      last_removal = new[num_nodes * MaxNetPorts];
+    endfunction
+
+    virtual function bit neighbor_faulty(int unsigned id, sr_port_t port, int unsigned far_id);
+      int unsigned index;
+      index = id * MaxNetPorts + port - 1;
+      if (left_out[index]) return !end_up(id, port) || named[index] || last_removal[index];
+      return super.neighbor_faulty(id, port, far_id);
+    endfunction
+  endclass
 
   class Bench;
 
@@ -299,6 +323,13 @@ module tb_label_mesh
     int unsigned far_taken_draining;
     int unsigned restart_node;   // router whose target is seven ahead
     int unsigned restart_watch;  // its neighbor, draining meanwhile
+    bit          removed_watch;  // words of removed_router must never show removed_port's neighbor
+    int unsigned removed_router;
+    int unsigned removed_port;
+    longint      removed_counted_at;  // last cycle the node counted as safe and not removed there
+    sr_sb_word_t removed_look[NumNetPorts];  // neighbors' lookahead words of removed_router
+    bit          removed_look_up[NumNetPorts];
+    string       removed_look_name[NumNetPorts];
 
     string       scenario;
     int unsigned seed;
@@ -1127,6 +1158,7 @@ module tb_label_mesh
       for (int unsigned n = 0; n < NumNodes; n++) if (!in_reset[n]) track_epoch(n);
       for (int unsigned n = 0; n < NumNodes; n++) check_router(n);
       check_records();
+      if (removed_watch) check_removed_hidden();
 
       // Words on the pins go onto the wire
       for (int unsigned n = 0; n < NumNodes; n++)
@@ -2279,6 +2311,219 @@ module tb_label_mesh
       merging = 0;
     endtask
 
+    // REMOVED NEIGHBOR LEFT OUT
+
+    // The word lets a route name the port: its alive bit or a usable bit for a hop on it
+    function bit shows_port(sr_sb_word_t w, int unsigned port);
+      if (w.alive[port-1]) return 1;
+      for (int unsigned s = 0; s < NumSubnets; s++) begin
+        int b;
+        b = ref_usable_bit(NumDims, s / 2, sr_port_t'(port));
+        if (b >= 0 && w.usable[s][b]) return 1;
+      end
+      return 0;
+    endfunction
+
+    // 1 when the last word on the port is far, 2 when it is flagged and the target beats it
+    function int left_out_kind(int unsigned r, int unsigned p, sr_epoch_state_t state);
+      sr_sb_word_t w;
+      w = rx_word[r][p-1];
+      if (state.phase == EpochIdle || !end_up[r][p-1] || !rx_fresh[r][p-1]) return 0;
+      if (far_word(w.epoch, state)) return 1;
+      if (w.behind && beats_epoch(state.target, w.epoch)) return 2;
+      return 0;
+    endfunction
+
+    function string kind_text(int kind);
+      if (kind == 1) return "far";
+      if (kind == 2) return "flagged";
+      return "counted";
+    endfunction
+
+    function sr_left_out_map left_out_model(int unsigned r, int unsigned p, bit left_out);
+      sr_left_out_map m;
+      m = new(NumDims, Extent);
+      for (int unsigned n = 0; n < NumNodes; n++) load_view(m, n, view_now[n]);
+      m.left_out[r * MaxNetPorts + p - 1] = left_out;
+      m.last_removal[r * MaxNetPorts + p - 1] = rx_word[r][p-1].removal;
+      m.compute_labels();
+      return m;
+    endfunction
+
+    task compare_left_out(string what, int unsigned r, int unsigned p, bit left_out, logic [MaxSubnets-1:0][1:0] labels,
+                          sr_sb_word_t w);
+      sr_left_out_map m;
+      sr_sb_word_t expect_word;
+      m = left_out_model(r, p, left_out);
+      expect_word = m.word(r);
+      check_soft(labels_match(m, r, labels), "removed neighbor labels",
+                 $sformatf("%s: %s labels %s, model %s", what, node_text(r), labels_text(labels), labels_text(model_labels(m, r))));
+      check_soft(w.alive == expect_word.alive && !w.alive[p-1], "removed neighbor alive",
+                 $sformatf("%s: %s alive %b, model %b with port %0d clear", what, node_text(r), w.alive, expect_word.alive, p));
+      for (int s = 0; s < int'(NumSubnets); s++)
+        check_soft(w.usable[s] == expect_word.usable[s], "removed neighbor usable",
+                   $sformatf("%s: %s usable[%0d] %b, model %b", what, node_text(r), s, w.usable[s], expect_word.usable[s]));
+    endtask
+
+    // Neither the router's own word nor a neighbor's lookahead word of it lets a route into the
+    // node. While the node's last word is neither far nor flagged and no word of the target is kept
+    // from it, it counts as safe and not removed (Sideband), which the rule for left-out neighbors
+    // does not cover, so words built in that state or up to CountedCycles after it fail under a
+    // check of their own. A lookahead word is judged when it is taken.
+    task check_removed_hidden();
+      int unsigned     r;
+      int unsigned     p;
+      sr_epoch_state_t now;
+      string           name;
+      r = removed_router;
+      p = removed_port;
+      now = epoch_state[r];
+      if (now.phase != EpochIdle && end_up[r][p-1] &&
+          (!rx_fresh[r][p-1] || (left_out_kind(r, p, now) == 0 && rx_word[r][p-1].epoch != now.target)))
+        removed_counted_at = cycle;
+      name = (cycle - removed_counted_at <= CountedCycles) ? "removed_counted" : "removed_alive";
+      check(!shows_port(own_word[r], p),
+            $sformatf("[%s] %s own word of route epoch %0d shows port %0d alive %b or usable (%s), last word there %s", name,
+                      node_text(r), now.route, p, own_word[r].alive, word_text(own_word[r]), word_text(rx_word[r][p-1])));
+      for (int unsigned q = 1; q <= NumNetPorts; q++) begin
+        int unsigned n;
+        int unsigned back;
+        if (!has_port(r, q) || q == p) continue;
+        n = far_node(r, q);
+        back = far_port(q);
+        if (!port_up[n][back]) begin
+          removed_look_up[q-1] = 0;
+          continue;
+        end
+        if (!removed_look_up[q-1] || kept_word[n][back-1] != removed_look[q-1]) removed_look_name[q-1] = name;
+        removed_look_up[q-1] = 1;
+        removed_look[q-1] = kept_word[n][back-1];
+        check(!shows_port(kept_word[n][back-1], p),
+              $sformatf("[%s] %s lookahead word on port %0d (%s) shows %s port %0d alive %b or usable", removed_look_name[q-1],
+                        node_text(n), back, word_text(kept_word[n][back-1]), node_text(r), p, kept_word[n][back-1].alive));
+      end
+    endtask
+
+    // Override toggle on a port that a corner lacks, so one epoch runs in its part and no label changes
+    task part_step(int unsigned corner, string what);
+      int unsigned missing;
+      missing = (node_coords(corner)[0] == 0) ? 1 : 0;
+      schedule(cycle + 3, EventOverride, corner, 0, cmd[corner].fault_override[NumNetPorts-1:0] ^ (1 << missing));
+      settle(what, RunBound);
+    endtask
+
+    // A node completes its removal on one side of a cut mesh, and then one link rises between it
+    // and a router of the other side whose epoch is eight behind the node's. The node's next epoch
+    // beats the router's next one when its bit 3 is set, so the node's words stay far there, and
+    // otherwise the node falls behind and its words are flagged. Either way the router keeps no
+    // word of its target epoch from the node and must count it as faulty. The router's y+ link is
+    // down, so the node also decides its xy+ label.
+    task run_removal_left_out(bit flagged);
+      int unsigned r;
+      int unsigned p;
+      int unsigned x;
+      int unsigned low;
+      int unsigned high;
+      int unsigned guard;
+      int          seen_kind;
+      bit          drained;
+      longint      at;
+      r = node_at(SizeX / 2 - 1, 1, 1, NumDims == 4 ? 1 : 0);
+      p = 1;
+      x = far_node(r, p);
+      low = node_at(0, 0, 0, 0);
+      high = node_at(SizeX - 1, 0, 0, 0);
+
+      // Own y+ link down, then the cut
+      schedule_link(cycle + 5, r, 3, 0, urange(0, MaxSkew), chance(50));
+      settle("y+ link down", RunBound);
+      join_seam.delete();
+      for (int unsigned n = 0; n < NumNodes; n++)
+        if (node_coords(n)[0] == sr_coord_t'(SizeX / 2 - 1)) join_seam.push_back(n);
+      foreach (join_seam[i]) schedule_link(cycle + 5, join_seam[i], 1, 0, urange(0, MaxSkew), chance(50));
+      settle("mesh cut in two", RunBound);
+
+      // The parts number their epochs apart from here on
+      merging = 1;
+
+      // Removal on the high side
+      schedule(cycle + 3, EventRemoval, x, 0, 1);
+      settle("removal", RunBound);
+      guard = 0;
+      while (removal_done_at[x] < 0) begin
+        step();
+        guard++;
+        if (guard > RunBound) fail($sformatf("%s never completed its removal", node_text(x)));
+      end
+
+      // Bit 3 of the node's next epoch first, then the gap of eight on the low side
+      while ((sr_epoch_t'(epoch_state[x].active + 1'b1) >= 8) == flagged) part_step(high, "high part epoch step");
+      while (((int'(epoch_state[x].active) - int'(epoch_state[r].active)) & 15) != 8) part_step(low, "low part epoch step");
+      $display("%s: %s runs epoch %0d with its removal complete, %s runs %0d, link between them rises at cycle %0d", test_name,
+               node_text(x), epoch_state[x].active, node_text(r), epoch_state[r].active, cycle + 5);
+
+      // The join, watched until the router's first run. A drain bit from the first cycle out of
+      // idle keeps the router draining for a while, so its stable words can become lookahead words.
+      drain_hold[r] = 500;
+      removed_router = r;
+      removed_port = p;
+      removed_counted_at = -1000;
+      for (int q = 0; q < int'(NumNetPorts); q++) removed_look_up[q] = 0;
+      removed_watch = 1;
+      at = cycle + 5;
+      schedule_link(at, r, p, 1, urange(0, 1), chance(50));
+      drained = 0;
+      seen_kind = 0;
+      guard = 0;
+      forever begin
+        sr_epoch_state_t prior;
+        int kind;
+        prior = epoch_state[r];
+        step();
+        guard++;
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("%s ran no epoch %0d cycles after the link to %s rose", node_text(r), guard, node_text(x)));
+        end
+        if (cycle <= at) continue;
+        kind = left_out_kind(r, p, prior);
+
+        // Draining with the node left out: the own word is that of the target
+        if (!drained && prior.phase == EpochDraining && epoch_state[r].phase == EpochDraining &&
+            kind != 0 && kind == left_out_kind(r, p, epoch_state[r])) begin
+          drained = 1;
+          seen_kind = kind;
+          $display("%s: %s drains epoch %0d at cycle %0d with %s left out as %s, last word %s", test_name, node_text(r),
+                   epoch_state[r].target, cycle, node_text(x), kind_text(kind), word_text(rx_word[r][p-1]));
+          check(rx_word[r][p-1].removal, $sformatf("%s: last word of %s does not advertise removal", node_text(r), node_text(x)));
+          compare_left_out("draining with the removed neighbor left out", r, p, 1, own_word[r].label, own_word[r]);
+        end
+
+        // First run: active labels, and the own word of the epoch a cycle later
+        if (prior.phase == EpochDraining && epoch_state[r].phase == EpochIdle) begin
+          $display("%s: %s runs epoch %0d at cycle %0d, %s %s, last word %s", test_name, node_text(r), epoch_state[r].active,
+                   cycle, node_text(x), kind_text(kind), word_text(rx_word[r][p-1]));
+          check(!flagged || kind == 0, $sformatf("%s ran epoch %0d while it left the flagged %s out", node_text(r),
+                                                 epoch_state[r].active, node_text(x)));
+          check(flagged || kind == 1, $sformatf("[removal_far_state] %s ran epoch %0d without %s far", node_text(r),
+                                                epoch_state[r].active, node_text(x)));
+          step();
+          compare_left_out("epoch run", r, p, kind != 0, active_label[r], own_word[r]);
+          check(own_word[r].epoch == prior.target,
+                $sformatf("%s own word of epoch %0d the cycle after running %0d", node_text(r), own_word[r].epoch, prior.target));
+          break;
+        end
+      end
+      check(drained && seen_kind == (flagged ? 2 : 1),
+            $sformatf("[removal_left_out_state] %s never drained with %s left out as %s", node_text(r), node_text(x),
+                      kind_text(flagged ? 2 : 1)));
+
+      settle(flagged ? "link to a flagged removed node" : "link to a far removed node", RunBound);
+      check(removal_done_at[x] >= 0 && status[x].removal_done, $sformatf("%s removal no longer complete", node_text(x)));
+      merging = 0;
+      removed_watch = 0;
+    endtask
+
     // Runs until some router leaves idle, at most the given cycles
     task wait_phase(sr_epoch_phase_e phase, int unsigned router, int unsigned limit);
       repeat (limit) begin
@@ -2506,6 +2751,10 @@ module tb_label_mesh
 
         "join_ring": run_join_ring();
 
+        "removal_far": run_removal_left_out(0);
+
+        "removal_flagged": run_removal_left_out(1);
+
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
     endtask
@@ -2533,6 +2782,7 @@ module tb_label_mesh
       merging = 0;
       far_taken_labeling = 0;
       far_taken_draining = 0;
+      removed_watch = 0;
       for (int unsigned n = 0; n < NumNodes; n++) begin
         rst_n[n] = 1'b0;
         cmd[n] = '0;
