@@ -620,7 +620,7 @@ Building the tag and the far lookahead word of the last review left three open p
      - A node completes its removal in its part, then a link to another part far behind rises. The far router counts the node as safe and alive, runs its epoch and routes into the node.
      - serious
      - A neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty (Sideband).
-     - None. No test joins a part to a removed node.
+     - ``label_3d_removal_far``, ``label_4d_removal_far`` (fail on a copy without the rule). Open for a flagged node whose idle word between its own runs is neither far nor flagged: ``label_3d_removal_flagged``, ``label_4d_removal_flagged`` fail their ``removed_counted`` check.
    * - E3
      - The held-port exception of Heads and epochs did not name the dead-neighbor rule, and the drain bound said a candidate cannot go down in draining.
      - minor

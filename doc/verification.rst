@@ -764,7 +764,7 @@ check                       result on the 3D netlist of ``make synth BUILDS=3d``
 Layout
 ------
 
-``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. Unit outputs to other units have an output minimum of minus the 20 ps input minimum, so the hold checks of a path between two units meet as the setup budgets do, and the flow repairs hold to 25 ps (``HOLD_SLACK_MARGIN``), because the BC hold slack of unit outputs came out up to 18 ps lower after detailed routing than the global route estimate. The nine units below were laid out on this version, one to three at a time on a machine shared with other builds. The layout wrappers of the reconfiguration controller and the label engine no longer matched their units' ports and did not elaborate, and the output port's wrapper left ``toward_o`` unconnected, so its logic was dropped. The wrappers were brought up to date, with ``toward`` budgeted as a few gates after a register, and the output port was laid out again with them. Slack is in ps.
+``make pnr`` lays out each unit wrapper on its own with the stock flow, and ``make pnr-report`` reads the results. Unit outputs to other units have an output minimum of minus the 20 ps input minimum, so the hold checks of a path between two units meet as the setup budgets do, and the flow repairs hold to 25 ps (``HOLD_SLACK_MARGIN``), because the BC hold slack of unit outputs came out up to 18 ps lower after detailed routing than the global route estimate. The reconfiguration controller is repaired to 40 ps, because its status outputs lost 25 ps. The units were laid out one to three at a time on a machine shared with other builds. The label engine, the reconfiguration controller and the output port are laid out after a second timing change of this version, the input port and the local input once on this version, and the other six units before the epoch rule changes, which did not touch them. Slack is in ps.
 
 =================  =======  =========  ========  ========  =======  =======  ===  ========  =======
 unit               cells    area um2   setup WC  setup BC  hold WC  hold BC  DRC  unrouted  minutes
@@ -775,16 +775,28 @@ route computation  568      50.8       +218.0    +610.2    +72.2    +33.0    0  
 VC allocator       17,630   1,744.8    -423.3    +156.5    +38.6    +8.8     0    0         45.6
 switch allocator   6,753    667.6      +23.7     +216.8    +51.1    +9.4     0    0         28.0
 local output       5,018    748.4      +6.0      +52.3     +41.1    +9.6     0    0         15.3
-output port        8,245    1,194.4    -104.1    +50.8     +48.8    +6.4     0    0         39.9
-reconfiguration    9,601    1,516.2    -65.4     +201.8    +55.4    +4.2     0    0         66.0
-input port         46,556   6,112.0    -302.0    -15.8     +78.6    +33.4    0    0         167.4
+output port        8,519    1,223.7    -4.0      +46.9     +48.9    +6.0     0    0         34.9
+reconfiguration    10,537   1,576.9    +6.6      +207.2    +70.5    +16.2    0    0         52.4
+input port         46,916   6,091.4    -267.9    -26.9     +76.9    +36.4    0    0         78.3
+label engine       22,549   2,678.1    -258.7    -45.0     +65.2    +21.1    0    0         29.0
+local input        46,195   5,908.8    -273.0    -20.4     +79.2    +36.0    0    0         193.4
 =================  =======  =========  ========  ========  =======  =======  ===  ========  =======
 
-The VC allocator misses setup from ``ovc_free_i`` to ``win_o``: the path has 0.40 of the period and takes about 1,170 ps through the candidate choice on the free mask and the output VC arbiters, and it already missed by 424 ps at floorplan. The output port misses from ``sel_i`` to ``ovc_credit_o``: the path has 0.20 of the period, and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses from the record queue's valid flags to the record count in ``status_o``, which must arrive by 0.40 of the period. The input port misses from a queue's front pointer to ``sa_req_o`` at the WC corner and from ``va_grant_i`` to ``sa_req_o`` at the BC corner. ``sa_req_o`` is budgeted at 0.25 of the period but depends on ``va_grant_i`` (0.15) through about ten gates, a conflict of the budgets seen already after placement. These are misses of the logic. The input port's detailed routing took about 11.7 GB. The local input and label engine were not laid out on this version.
+The reconfiguration controller's and the output port's detailed routing was killed once when memory ran out and resumed from the global route, and their minutes add both parts. The input port was resumed at detailed routing from a global route of the same RTL made earlier, and its minutes cover detailed routing and the finish. Its detailed routing peaked at 13.2 GB and the local input's at 12.2 GB.
+
+The second timing changes keep every port's value in every cycle. Each was run against the unit's tests and proof, and compared with the old unit outside the repository: a Yosys equivalence proof (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of the output port for both builds, random co-simulation of the label engine (8 seeds of 200,000 cycles) and of the VC allocator (3,000,000 cycles in 3D and 2,000,000 in 4D), and an unbounded proof of the reconfiguration controller with a four-entry record queue (the 32-entry queue reached 14 steps in a bounded check). Each comparison failed on a planted change of a copy, except the controller's, which was not tried that way.
+
+- Reconfiguration controller: the record count in ``status_o`` was a population count of the queue's valid flags (-90.3 ps) and is now a register updated with push and pop (``RecordCountIsQueueCount``). The record arbiter's grant is decoded from the last-winner register (``GrantIsRoundRobin`` compares it with the shared arbiter). Its worst path is now +6.6 ps, from a record offer to its ready.
+- Output port: the credit outputs are computed for each VC the grant can charge and for none, and ``sel_i`` picks one set at the end (``PickedCaseMatchesCharge``). ``sel_i`` to ``ovc_credit_o`` went from -104.1 to +48.8 ps. The worst path is now ``alloc_i`` to ``ovc_free_o`` (-4.0 ps), four cells in 0.05 of the period.
+- Label engine: each kept word has a near-stable flag, the lookahead words are picked before the route epoch compare, the stable test is registered with the count, and the far and flagged tests are tables over every epoch value built from the next words (``BankNearFlag``, ``AtDiameterKept``, ``BehindSetKept``, ``FarTableKept``). ``run_hold`` departs at 0.45 of the period, and the controller's layout meets ``run_hold_i`` at that arrival with 664.9 ps (WC) and 820.8 ps (BC) of setup slack. The worst paths are ``epoch_i`` to ``neighbor_word_o`` (-258.7 ps WC) and ``link_up_i`` to ``neighbor_word_o`` (-45.0 ps BC). A valid kept word does not always carry its bank's epoch (an alone router that adopts an epoch keeps old words in its active bank), so the per-port compare stays.
+- VC allocator: the arbiters in matrix form, with each head's rows picked before the free mask, reached -27.9 ps at floorplan (from -367.8 from ``req_i``) with 29,069 cells against 11,566 after synthesis. Its layout failed in global routing with congestion at 40% utilization, so the change is kept on branch ``timing-vcalloc`` and is not in this version.
+- Input port and local input: the worst paths run to ``sa_req_o`` (0.25 of the period) from ``epoch_i``, ``va_grant_i`` and ``st_grant_i`` (0.15), from a queue's front pointer through the 32-to-1 read of the front slot's control bits, and from the registered port state through each candidate's lookup. The local input also misses reset recovery by 35.5 ps at WC through the flow's chain of ten buffers on ``rst_ni``. A change that registers the front slot's control bits and each candidate's port flags is on branch ``timing-input``. It passes the input port bench, ``fv_drain`` and four mesh tests with identical logs, and is not laid out. From the gate delays of these layouts it is estimated, not measured, to leave about 190 to 210 ps at WC, on the paths from the inputs at 0.15.
+
+The paths from inputs at 0.15 of the period and pins at 0.25 to outputs at 0.25 or 0.30 leave 94 to 187.5 ps, which a few gates and the port buffers already use. Closing them needs a change of the port budgets or of the pipeline.
 
 Not yet done
 ============
 
 - The local input has no testbench of its own. Its mutant row M38 is caught by a mesh test, and M37 is waived.
 - Coverage is not run in CI.
-- The layout (``make pnr``) passes for five units, the VC allocator, the output port, the reconfiguration controller and the input port miss setup, and the local input and label engine have not been laid out on this version (see Layout above).
+- The layout (``make pnr``) passes for six units, and the VC allocator, the output port, the input port, the local input and the label engine miss timing (see Layout above).

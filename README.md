@@ -84,11 +84,11 @@ The label and epoch protocol was model-checked in rumur before its RTL: the mess
 
 `make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run on this version in the `.ci/run` above, and every one was killed (see `doc/verification.rst`).
 
-The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on the version before the re-route of returned heads, the one cut record per packet and the `behind` flag of this version, and the 4D figures on a version before that. Neither build was synthesized again with those changes.
+The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on the version before the re-route of returned heads, the one cut record per packet, the `behind` flag, the epoch rule changes and the timing changes of this version, and the 4D figures on a version before that. Neither build was synthesized again with those changes.
 
-The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from. The reset is timed from the clock tree step on.
+The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, and to 40 ps in the reconfiguration controller, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from, and 25 ps lower on the controller's status outputs. The reset is timed from the clock tree step on.
 
-The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The layout wrappers of the reconfiguration controller and the label engine had fallen behind the units' ports and did not elaborate, and the output port's wrapper left `toward_o` unconnected, so its logic was dropped. The three wrappers were brought up to date, and the output port and the reconfiguration controller were laid out with them. The label engine and the reconfiguration controller were laid out on this version, with the changes to the epoch rules. The input port row is of the version before those changes: its layout with them was killed twice at detailed routing, at about 11.5 GB, when memory ran out beside the CI run and the local input's layout, so the input port is not laid out on this version. The local input's layout was still in detailed routing, with thousands of violations left in its second iteration, when this README was written, so it is not laid out on this version either.
+The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The label engine, the reconfiguration controller and the output port were laid out after a second timing change of this version, the input port and the local input once on this version. The reconfiguration controller's and the output port's detailed routing was killed once when memory ran out and was resumed from its global route, so their times are the sum of both parts. The input port's layout was resumed at detailed routing from a global route made earlier on the same RTL, and its time covers detailed routing and the finish only. The VC allocator row is of the version before the second timing change, which did not lay out (see Known issues).
 
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC violations | unrouted nets | run time (min) |
 |---|---|---|---|---|---|---|---|---|---|
@@ -98,10 +98,11 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 | VC allocator | 17,630 | 1,744.8 | -423.3 | +156.5 | +38.6 | +8.8 | 0 | 0 | 45.6 |
 | switch allocator | 6,753 | 667.6 | +23.7 | +216.8 | +51.1 | +9.4 | 0 | 0 | 28.0 |
 | local output | 5,018 | 748.4 | +6.0 | +52.3 | +41.1 | +9.6 | 0 | 0 | 15.3 |
-| output port | 8,245 | 1,194.4 | -104.1 | +50.8 | +48.8 | +6.4 | 0 | 0 | 39.9 |
-| reconfiguration controller | 10,590 | 1,577.0 | -90.3 | +191.2 | +50.4 | -0.3 | 0 | 0 | 88.9 |
-| input port | 46,556 | 6,112.0 | -302.0 | -15.8 | +78.6 | +33.4 | 0 | 0 | 167.4 |
-| label engine | 18,829 | 2,268.7 | -344.5 | -42.2 | +57.4 | +13.2 | 0 | 0 | 60.6 |
+| output port | 8,519 | 1,223.7 | -4.0 | +46.9 | +48.9 | +6.0 | 0 | 0 | 34.9 |
+| reconfiguration controller | 10,537 | 1,576.9 | +6.6 | +207.2 | +70.5 | +16.2 | 0 | 0 | 52.4 |
+| input port | 46,916 | 6,091.4 | -267.9 | -26.9 | +76.9 | +36.4 | 0 | 0 | 78.3 |
+| label engine | 22,549 | 2,678.1 | -258.7 | -45.0 | +65.2 | +21.1 | 0 | 0 | 29.0 |
+| local input | 46,195 | 5,908.8 | -273.0 | -20.4 | +79.2 | +36.0 | 0 | 0 | 193.4 |
 
 ## Known issues
 
@@ -113,6 +114,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
 - A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
+- A removed node that leaves a router out as far runs its own epochs, and between them its idle word has `behind` clear and an epoch older than the router's target. The router then counts the node in its rounds as safe and not removed, and its own word of the route epoch shows the node alive while it drains, after the node's removal is complete (design review E2; `label_3d_removal_flagged` and `label_4d_removal_flagged`, marked `removed_counted`). In those tests the router's labels change with the node, so it returns to labeling. A router whose labels do not depend on the node would stay in draining with the node alive, which the argument of Node removal does not allow for.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
@@ -121,6 +123,6 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered. The proof counts from the cycle after the input VC sees the target's mask of alive neighbors, the second or third cycle of draining, while the specification counts from the first.
-- The VC allocator, the output port, the reconfiguration controller, the input port and the label engine miss setup at the WC corner after `make pnr`, the input port and the label engine also at the BC corner, the reconfiguration controller misses hold by 0.3 ps at the BC corner, and the other five units laid out pass (table above). None of these units had a second timing attempt on this version. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o`. The SDC gives that path 0.40 of the period (750 ps), and the candidate choice on the free mask followed by the output VC arbiters takes about 1,170 ps through some twenty gates. The miss was already 424 ps at floorplan. The output port misses by 104.1 ps, from `sel_i` to `ovc_credit_o`. That path has 0.20 of the period (375 ps), and the grant decides which VC is charged while the pool and share selects wait on it. The reconfiguration controller misses setup by 90.3 ps, from the record queue's valid flags to the record count in `status_o`, which must arrive by 0.40 of the period (750 ps), and, with the run hold of this version, hold by 0.3 ps at the BC corner, from `event_kind_q` to `status_o`. These misses are of the logic, not of placement or of hold repair. The input port misses by 302.0 ps at the WC corner, from a buffer queue's front pointer to `sa_req_o`, and by 15.8 ps at the BC corner, from `va_grant_i` to `sa_req_o`. That output has 0.25 of the period. The paths were not broken down gate by gate on this version. Its layout took 167 minutes with detailed routing at about 11.7 GB, run beside two other layouts and the test builds. The label engine misses by 344.5 ps at the WC corner, from the register of the mesh diameter to `neighbor_word_o` (the count test that picks a lookahead word), and by 42.2 ps at the BC corner, from `epoch_i` to `run_hold_o`, in its first layout with the changes to the epoch rules. The local input has not been laid out on this version.
+- Five units miss timing after `make pnr` (table above), and the other six pass. The label engine, the output port and the VC allocator miss after two attempts, the input port and the local input after one on this version. The second attempts keep every port's value in every cycle. They were checked by the unit tests, the unit's proof where one exists, and a comparison with the old unit that is not committed: a Yosys equivalence proof for the output port, random co-simulation for the label engine and the VC allocator, and a proof with a four-entry record queue for the reconfiguration controller. The reconfiguration controller now passes, with its record count kept in a register and its record arbiter decoded from the last-winner register. The output port misses by 4.0 ps at the WC corner, from `alloc_i` to `ovc_free_o`, a path of four cells in 0.05 of the period. Its old worst path, `sel_i` to `ovc_credit_o`, went from -104.1 to +48.8 ps when the credit outputs were computed for every VC the grant can charge and picked by the grant at the end. The label engine misses by 258.7 ps at the WC corner (344.5 before), from `epoch_i` through the route epoch compare to `neighbor_word_o`, and by 45.0 ps at the BC corner, from `link_up_i` to `neighbor_word_o`. The second attempt kept a near-stable flag with each kept word, picked the lookahead words before the epoch compare, kept the far and flagged tests as tables over every epoch value, and gave `run_hold` 0.45 of the period, which the controller's layout meets with 664.9 ps to spare. An input at 0.15 or a pin at 0.25 of the period leaves 94 to 281 ps to a label output due at 0.30, which no RTL change inside the unit can meet. The input port misses by 267.9 ps at the WC corner and 26.9 ps at the BC corner, and the local input by 273.0 and 20.4 ps, both at `sa_req_o`. The input port's worst path starts at `epoch_i` (0.15 of the period) and the output is due at 0.25, so 187.5 ps remain. The local input also misses reset recovery by 35.5 ps at the WC corner, through the flow's buffer chain on `rst_ni` to 1,609 registers. A second change to the input VC request (registered front-slot control bits and per-candidate port flags) is on branch `timing-input`, tested but not laid out, and estimated from gate delays, not measured, to leave about 190 to 210 ps at the WC corner in both units. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o` (0.40 of the period against about 1,170 ps of logic). A matrix form of its arbiters, on branch `timing-vcalloc`, reached -27.9 ps at floorplan with 2.5 times the cells, and its layout failed in global routing with congestion at 40% utilization, so it is not in this version. Closing the input-to-output paths of the label engine, the input ports and the VC allocator needs a change of the port budgets or of the pipeline.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
 - `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
