@@ -59,7 +59,7 @@ A test that misses a target of the requirements stays in its list with a mark th
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` runs the formal proofs and the mutant rows beside the tests. It was run once on a clean clone of this version (the RTL, tests and documents as they are, before the layout figures of the reconfiguration controller and later units were added to this README) with an empty HOME, on 8 cores shared with two layout runs and other test builds, so that memory ran short and the builds slowed, and it took 9,729 s. Lint, elaboration and the six proofs passed. The tests took 8,280 s and ended with 198 passed, 0 failed and 11 known issues, each failing only its named check. Two of those, the link flap burst tests, pass since the monitor change below. All 35 mutant rows that are not waived were killed. The run ended with `239 passed, 0 failed`. The time on an unloaded machine, and on two cores, was not measured. After that run the mesh monitor was changed to hold every label set an epoch number can have (a testbench change only). With it `link_flap_burst_3d` and `link_flap_burst_4d` pass and lost their `next_route` marks. They, `removal_flagged_3d`, `mesh_join_8` and `backpressure` were run again with it and passed, and on its branch 34 of 36 fault and removal tests passed with it while the two `seven_ahead_far` tests failed only their `case_steps` check. The whole suite has not been run again with it.
+`.ci/run` starts lint with elaboration, the formal proofs, the mutant rows and the tests side by side. It was run once on a clean clone of this version, before the README's last edit, with an empty HOME on 8 cores with no layout running, and took 1,823 s. Lint, elaboration and the six proofs passed, the tests ended with 202 passed, 0 failed and 11 known issues, each failing only its named check, and all 35 mutant rows that are not waived were killed. The run ended with `243 passed, 0 failed`. The time on two cores was not measured.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
