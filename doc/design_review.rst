@@ -582,7 +582,7 @@ A router whose target is seven epochs ahead cannot step, and its drain can wait 
    * - D2
      - A head tagged from a far word is allocated and waits unsent while its receiver's eject is held. Its sender runs on, the far router counts it again and runs eight more epochs, and the head then arrives exactly eight epochs before the receiver's ``active``, which serial arithmetic cannot order. Under the present rule the same head would be sixteen behind and look current, so the gap exists today.
      - minor
-     - The specification states the limit (Heads and epochs), and the README lists it.
+     - The specification states the limit (Heads and epochs), and the README lists it. With heads judged by equality (row H2 below) the limit is sixteen epochs.
      - None.
    * - D3
      - In labeling a far word can also be older than the route epoch by serial arithmetic (active 0, target 2, word 9), so "older words are never taken" and "far words are taken" disagree.
@@ -620,7 +620,7 @@ Building the tag and the far lookahead word of the last review left three open p
      - A node completes its removal in its part, then a link to another part far behind rises. The far router counts the node as safe and alive, runs its epoch and routes into the node.
      - serious
      - A neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty (Sideband).
-     - ``label_3d_removal_far``, ``label_4d_removal_far`` (fail on a copy without the rule). Open for a flagged node whose idle word between its own runs is neither far nor flagged: ``label_3d_removal_flagged``, ``label_4d_removal_flagged`` fail their ``removed_counted`` check.
+     - ``label_3d_removal_far``, ``label_4d_removal_far`` (fail on a copy without the rule). A node whose idle word between its own runs is neither far nor flagged is closed by row H3 below: ``label_3d_removal_flagged``, ``label_4d_removal_flagged``.
    * - E3
      - The held-port exception of Heads and epochs did not name the dead-neighbor rule, and the drain bound said a candidate cannot go down in draining.
      - minor
@@ -649,8 +649,8 @@ Building the tag and the far lookahead word of the last review left three open p
    * - G1
      - Two parts join over two links. A packet for the losing seam router waits at the winning end for a port that never comes into use, and the worms behind it hold the losing router's drain. This held under the drain hold too.
      - serious
-     - Open. Candidate: allow a hop to a neighbor that is the packet's destination on a port with no lookahead word, once any word has been received there.
-     - None (README known issues).
+     - A stable word of any epoch is a lookahead word, and heads are judged by equality with the receiver's epochs (rows H1 and H2 below).
+     - ``join_two_links_3d``, ``join_two_links_4d``.
    * - G2
      - A head whose only port is not in use is re-routed again and again in draining, lowest VC first, and can keep the port's other VCs from their re-routes.
      - minor
@@ -659,8 +659,8 @@ Building the tag and the far lookahead word of the last review left three open p
    * - G3
      - The lookahead word of a flagged port stays as it was while the neighbor drains, so a head can be routed from stale labels toward a node that became unsafe and sunk one hop further.
      - minor
-     - Open.
-     - None.
+     - The node became unsafe only because its neighbors counted the flagged router as unsafe in every subnetwork. A flagged router now counts as safe in the labels, and only the masks toward it follow its lookahead word (row H1 below).
+     - ``flagged_pair_reroute_3d``, ``flagged_pair_reroute_4d``.
    * - G5
      - The idle relabel compares a far port with a safe, not removed neighbor, so a far node being removed causes one extra epoch, and a removal command cleared around the run can leave the node dead until the next trigger.
      - minor
@@ -673,8 +673,40 @@ Building the tag and the far lookahead word of the last review left three open p
      - None.
    * - G7
      - Nodes inside a group of flagged routers can be unreachable for the neighbors, which now drain and re-route, so their packets are sunk.
-     - minor
-     - Open (README known issues).
-     - None.
+     - serious
+     - The masks toward a flagged router follow its lookahead word, so a destination behind it stays reachable through it (row H1 below).
+     - ``flagged_pair_reroute_3d``, ``flagged_pair_reroute_4d``.
 
 Row G4 (the ``alive`` sentence of Sideband) and G8 (sentences and assertions still naming the drain hold) were fixed in the text. The reviewers also found sound: the dead-neighbor rule closes the removal of a flagged node (C3, D1) and the fallback lookahead word, never re-routes a head back onto the dead port and cuts no worm; with the run hold the two reasons of row B1 are answered by the tag and the dead-neighbor rule; the far removed neighbor does not relabel without end. Not checked: the RTL, the 4D build case by case, the 3,000-cycle bound in numbers, ordered flows, a reset during a join, and rings of parts.
+
+Review of lookahead words of any epoch and head epochs by equality
+==================================================================
+
+Three cases were left by the rules above: a packet for a healthy node sunk by a router that drains with two flagged neighbors left out (G7, with G3 one hop further), a join over two links that hangs at the winning end (G1), and a removed node counted as alive by a router ahead of it (E2). We proposed three changes: a stable word of any epoch becomes a lookahead word, a flagged neighbor counts with the labels of its lookahead word, and a neighbor's removal flag is taken from its last word when no word of the target is kept. One reviewer with no part in the proposal read the requirements, the plan, the specification and the earlier rows and worked the cases by hand. The reviewer read no RTL and ran no model. The reviewer found the three cases closed by the proposal as written and the faults below, which were fixed before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - H1
+     - In the 4x4x4 mesh with (1,3,1), (2,2,1) and (3,2,1) faulty, ``OVERRIDE`` at (1,1,1) names its x+ neighbor in the seventh epoch, so (1,1,1), (2,1,1) and (3,1,1) are unsafe in xy+ there, and the eighth write clears it. (2,1,1) and (3,1,1) are held seven ahead and flagged. Counted with their lookahead labels, they keep (1,1,1) unsafe, and once they catch up the three hold each other unsafe through words of the new epoch, so every router runs it with labels that differ from the fixpoint and packets through (1,1,1) are sunk.
+     - serious
+     - A flagged neighbor counts as safe in the router's own labels, which are formed from scratch. Only the router's ``usable`` bits toward it and the dead-end term on its port follow its lookahead word, and they are clear while the port has none (Sideband, Joining parts).
+     - Label bench flagged-neighbor tests, ``flagged_pair_reroute_3d``, ``flagged_pair_reroute_4d``, assertions ``FlaggedSafeInLabels`` and ``FlaggedMasksFromLookahead``.
+   * - H2
+     - Parts at epochs 8 and 0 join. The winning end takes the losing end's stable word of 0 as a lookahead word and routes a head with epoch 0, which waits unsent while the losing router runs 2 and 9. At its receiver 0 is then seven epochs newer than 9 by serial arithmetic, so the head is neither re-routed nor counted by the drain, and its route of epoch 0 is honored after the router runs 9 (row K2 again).
+     - serious
+     - The input ports judge a head's epoch by equality: equal to ``target`` is current, equal to ``active`` is old and honored, anything else is re-routed and counted by the drain until then (Heads and epochs). A head is misread only after its receiver has moved sixteen epochs.
+     - ``ip3d_x_epoch_far_seed1`` and the other ``epoch_far``, ``epoch_between``, ``epoch_active`` and ``epoch_return`` input-port tests, assertions ``StaleHeadNeverHonored`` and ``DecodedOtherEpochStaysOld``.
+   * - H3
+     - A node's removal command is set while it is held seven ahead. It runs and starts the next epoch with removal, and the neighbor that leaves it out as flagged holds its idle word without removal as the lookahead word. Counting removal from the lookahead word and from the last word would disagree.
+     - minor
+     - The removal flag comes from the kept word of the target or from the last word, never from a lookahead word (Sideband).
+     - ``label_3d_removal_flagged``, ``label_4d_removal_flagged``, assertion ``RemovalFromLastWord``.
+
+The reviewer also found sound: the three cases close on both builds with the rules above; a flagged router sees the router that leaves it out as far once its words settle, so its labels do not read that router's; the count cleared by a change of a flagged port's lookahead word cannot livelock; a node whose removal is cleared counts as alive from its next word; the completion argument of Node removal holds with the removal flag taken from the last word; and no wait of rows B1, E1 or G1 comes back. Not checked: the RTL, the models, the 3,000-cycle bound in numbers, rings of parts (K1), joins over three or more links, ordered flows and the epoch-change indication.

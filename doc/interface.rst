@@ -357,8 +357,9 @@ The ld bits (ld+ and ld-) of the last plane's two subnetworks have one more term
 
 In idle a router advertises its active epoch, its active labels and masks, the diameter as its stability count and its ``settled`` count, with ``behind`` clear. Outside idle it advertises the target epoch, its shadow labels and masks, its stability count and a ``settled`` count of zero, and it sets ``behind`` while the last word received on one of its live ports is far (see Joining parts). The word is built as follows:
 
-- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe and not removed, unless its link is down or ``OVERRIDE`` names it, or it is left out of the rounds as flagged (see Joining parts), when it counts as unsafe in every subnetwork. A neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty instead, whatever that word's epoch.
-- ``alive`` bit ``n`` is set when the neighbor does not count as faulty: the link is up, ``OVERRIDE`` does not name it, it does not advertise removal in that epoch, and it is not left out of the rounds with a last word that advertises removal (below).
+- A neighbor's word counts for the word's epoch only. While no word of that epoch has been kept from a neighbor, the neighbor counts as safe in the labels, and as removed exactly when the last word received from it advertises removal, whatever that word's epoch. A neighbor whose link is down or whom ``OVERRIDE`` names counts as faulty.
+- The masks follow the labels, with one exception. A port left out of the rounds as flagged with no kept word of the target epoch (see Joining parts) gets its ``usable`` bits and its dead-end term from the labels and the last plane's hd bits of the port's lookahead word (below), and while the port has no lookahead word its ``usable`` bits are clear. The router's own labels still count that neighbor as safe.
+- ``alive`` bit ``n`` is set when the neighbor does not count as faulty: the link is up, ``OVERRIDE`` does not name it, and it is not removed by the first rule.
 - The bits of every port whose link is down are cleared in ``usable`` and ``alive`` from the cycle the link is seen down, in the active and the shadow word alike. Once the link is up again, the active word has the bits its epoch was run with until the next run. ``OVERRIDE`` and a neighbor's removal change the masks of the next epoch only.
 - ``removal`` is set in the words of an epoch that was started while the node-removal command was set. Such a router advertises its own label as faulty (2) in every subnetwork of that epoch.
 
@@ -367,16 +368,16 @@ A word describes the sender in the epoch it advertises. While a router labels a 
 A neighbor that starts an epoch labels it from scratch, so its first words of that epoch can show a node as usable that is unsafe once labeling settles. The route computation therefore reads a neighbor's word only when its labels are final. A word shows stable labels when its stability count equals the diameter. The word given to the route computation for a port, its lookahead word, is the first of these:
 
 - the kept word of the route epoch, when it shows stable labels, or when the router is draining and the word shows a count of at least the diameter minus one,
-- the last word received on the port since the link came up that showed stable labels and, when it arrived, was far (see Joining parts) or had the route epoch or a newer one, or that was the port's lookahead word by the rule above,
+- the last word received on the port since the link came up that showed stable labels, whatever its epoch, or that was the port's lookahead word by the rule above,
 - zero, when the port has neither.
 
 In draining the router's own count has reached the diameter, so its neighbors' labels of the target epoch are final even where their counts are one lower. A neighbor whose labels change clears its count, so its words are not taken again until its count has come back. A lookahead word of an epoch other than the route epoch is used only while no kept word of the route epoch qualifies, for example after a link comes up, when the neighbor advertises only a newer epoch. Routing with its masks is safe because the routes of every epoch are drawn from one superset.
 
-A received word of an epoch older than the route epoch is never taken as a lookahead word, so the masks a port is routed with never go back to an earlier epoch. Far is judged first, in every phase. A far word lies eight or more epochs after ``active`` and cannot be ordered against the route epoch by serial arithmetic, so it is taken when it shows stable labels. A head routed from a lookahead word carries that word's epoch (see Heads and epochs), which is always an epoch of the receiver's own, so the receiver compares it with its own epochs whatever the sender's epoch state is.
+A stable word of any epoch describes final labels of one of the neighbor's own epochs, so it is taken whether it is older, newer or far. A head routed from a lookahead word carries that word's epoch (see Heads and epochs), which is always an epoch of the receiver's own, and the receiver judges it by equality with its own epochs, whatever the sender's epoch state is. The two ends of a join therefore route across the seam as soon as the other end shows stable labels (see Joining parts).
 
-A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels of the route epoch, a newer epoch or a far one, or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
+A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels of any epoch, or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
-Labeling works in rounds. A round ends in the first cycle in which, on every port whose ``link_up_i`` was high in the cycle before, a word of the target epoch has been received since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one (a live neighbor with no kept word of the target epoch counts as zero), and the diameter. A port is left out of both when its last word is far, or when that word has ``behind`` set and an epoch that the router's target beats (see Joining parts). A router whose every live neighbor is left out ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
+Labeling works in rounds. A round ends in the first cycle in which, on every port whose ``link_up_i`` was high in the cycle before, a word of the target epoch has been received since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one (a live neighbor with no kept word of the target epoch counts as zero), and the diameter. A port is left out of both when its last word is far, or when that word has ``behind`` set and an epoch that the router's target beats (see Joining parts). A router whose every live neighbor is left out ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, in the labels or those hd bits of the lookahead word of a port left out as flagged, in a neighbor's removal flag taken from its last word, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================
@@ -449,41 +450,53 @@ Two parts of the mesh that are cut apart number their epochs on their own, so wh
 - Outside idle a port whose last word is far is left out of the rounds and of the lowest neighbor count. The neighbor counts as safe, as any neighbor with no kept word of the target epoch, and the router labels and runs its target epoch with the rest of its part. A router whose every live neighbor is far ends a round every cycle.
 - After that run the far epoch is at most eight epochs after ``active``. At eight it is still far and the router steps once more, and otherwise it is newer and the router starts it. A router of the losing part therefore runs at most two epochs of its own before it starts the winning one.
 - Outside idle a router sets ``behind`` in its words while the last word received on one of its live ports is far.
-- Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. The flagged neighbor counts as unsafe in every subnetwork while no word of the target epoch has been kept from it. An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
+- Outside idle a port whose last word has ``behind`` set and an epoch that ``target`` beats is left out of the rounds and of the lowest neighbor count, as a far port is. While no word of the target epoch has been kept from the flagged neighbor, it counts as safe in the router's own labels, and the router's ``usable`` bits toward it come from the labels of the port's lookahead word (see Sideband). An older word without the flag is waited for in the rounds, as for any neighbor that catches up.
 - A router does not run its target while a port is left out as flagged, nor before a round has ended with every such port counted again. It can reach the diameter and drain meanwhile, so its words show stable labels, and it routes and re-routes with its new labels as any draining router does.
 
-The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use only once the neighbor advertises stable labels of an epoch that is the router's route epoch, newer or far (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
+The flag ends a wait that would otherwise close a cycle. A router with a far neighbor cannot start the far epoch before it runs its target, and its drain can wait on an old-epoch head queued behind a head whose only candidate is the port to that neighbor. After that port's link comes up, the port comes into use once the neighbor advertises stable labels of any epoch (see Sideband). The neighbor leaves the flagged router out of its rounds and its count reaches the diameter, so the port comes into use. The flagged router drains, runs its target and starts the far epoch or steps toward it, and once its words of that epoch are kept the neighbor counts it again and runs the epoch with it. The same holds for the losing end of a join and for a router whose held drain keeps it seven epochs ahead of its active one while its neighbors move on.
 
-The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words. The flagged router's drain can still wait on the neighbor's buffers, when an old-epoch head queues behind a worm that waits for credits from the neighbor. A head at the neighbor that waits for a re-route, which labeling defers to draining, would then hold both routers. The neighbor therefore drains while it leaves the flagged router out, and only its run waits. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, which is not newer than its target, and the flagged router drains or re-routes those that carry an older one. The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor does not run while it leaves the flagged router out, so every epoch it runs was labeled with the flagged router's word of that epoch, and Node removal rests on this. Counting the flagged router as unsafe keeps the labels shown meanwhile on the safe side. Labels only lose unsafe nodes when it catches up, so every hop of a route made from the earlier words stays usable. Routers further out can run the epoch from those words, and they relabel by the rule of Epoch phases when the neighbor's labels of that epoch change.
+The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words. The flagged router's drain can still wait on the neighbor's buffers, when an old-epoch head queues behind a worm that waits for credits from the neighbor. A head at the neighbor that waits for a re-route, which labeling defers to draining, would then hold both routers. The neighbor therefore drains while it leaves the flagged router out, and only its run waits. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, one of its own, and the flagged router honors, drains or re-routes them by that epoch (see Heads and epochs). The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor does not run while it leaves the flagged router out, so every epoch it runs was labeled with the flagged router's word of that epoch, and Node removal rests on this.
 
-A far epoch exactly eight after ``target`` is not newer than ``target``, so such a word starts ``target + 1`` where it can, and the router then labels with its neighbor in the usual way. A router whose target is already seven ahead cannot step. Its far neighbor's stable words are then its lookahead words for that port, so a head waiting for the port is allocated and the old-epoch head behind it reaches the front.
+While the neighbor drains with the flagged router left out, its labels count that router as safe, as labeling from scratch does, so they only rise toward the fixpoint once the router catches up. A flagged router's own labels never serve as input to the neighbor's labels, because the flagged router's labels can rest on the neighbor's earlier ones, and two routers that fed each other's unsafe labels across epochs could keep a pair unsafe after the fault behind it was gone. The neighbor's ``usable`` bits toward the flagged router do come from the flagged router's lookahead word, so the hops it offers into that router agree with the masks the next-hop route is made from, and a destination behind a flagged router stays reachable through it. The neighbor's own labels can then be less unsafe than the fixpoint where a fault beyond the flagged router makes the neighbor unsafe, and until the run a router further out can route a packet into the neighbor toward a hop it does not offer. Routers further out relabel by the rule of Epoch phases when the neighbor's labels of the epoch change.
+
+A far epoch exactly eight after ``target`` is not newer than ``target``, so such a word starts ``target + 1`` where it can, and the router then labels with its neighbor in the usual way. A router whose target is already seven ahead cannot step. Its far neighbor's stable words are its lookahead words for that port, as any stable word is, so a head waiting for the port is allocated and the old-epoch head behind it reaches the front.
 
 Every start is newer than the ``target`` it replaces, so epochs never go backward at any router, ``target`` stays within seven epochs of ``active``, and the drain rule and the re-route of old heads hold unchanged. The labels of a stepping epoch count the far neighbor as safe, so they can differ from the fixpoint of the joined mesh. They are replaced by the labels of the winning epoch in the next labeling. Until then a packet can be routed into a dead end next to the far neighbor and sunk with a routing-failure record. When a trigger moves the winning part on while the losing part runs a stepping epoch, the losing epoch can become the winning one instead. The far neighbor then starts it and sends words of the losing router's active epoch, and the losing router relabels when they differ from the safe neighbor it ran with (see Epoch phases).
 
-Until the parts agree, a seam router takes a word from across the seam as a lookahead word only when it is far, of the router's route epoch or a newer one (see Sideband). The winning end sees the losing words as older, so its seam port stays out of use until the losing part has caught up. The losing end can use the port once the winning part shows stable labels, and the heads it sends carry the winning epoch of the word they were routed from. A head that crosses the seam therefore carries the epoch of the labels its route was made from. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
+Each end of a seam uses the seam port once the other end shows stable labels of any epoch (see Sideband), and the heads it sends carry the epoch of the word they were routed from, which is the receiver's own. A head that crosses the seam therefore carries the epoch of the labels its route was made from, and the receiver judges it by equality with its own epochs. The winning end does not wait for the losing part to catch up before it routes into it, so a packet for the losing seam router, or one that the losing router's labels lead on, leaves the winning end even while the losing router's drain waits on worms inside the winning part. Heads for the other part with no candidate in use wait, as they did while the parts were cut apart.
 
 The join order is total but not transitive. Three or more parts that meet in a cycle within one join each see the next part as far and the one before as flagged. Every seam router then leaves both seam neighbors out but does not run while the flagged one is left out, so the routers of the cycle can wait on each other for good. An example is a 2x2x3 mesh with every x and y link down, whose four columns run epochs 14, 2, 6 and 10 when the four z = 0 links of the ring rise in one cycle. This version does not resolve such a cycle, which needs an order of parts that does not wrap. It is a known hang.
 
 Heads and epochs
 ----------------
 
-A forwarded head carries in its ``epoch`` field the epoch of the lookahead word its next-hop route was made from (see Sideband). That word describes the receiver, so the field is always one of the receiver's own epochs and is never newer than the labels that routed the head. A head ejected at the local port is delivered as it arrived (see Header).
+A forwarded head carries in its ``epoch`` field the epoch of the lookahead word its next-hop route was made from (see Sideband). That word describes the receiver, so the field is always one of the receiver's own epochs and is never newer than the labels that routed the head. It can be any distance behind the receiver's epochs, because a stable word of any epoch is a lookahead word, so the receiver judges it by equality only:
 
-- Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is older than ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
-- A head whose ``epoch`` is older than ``active`` when it is decoded, or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
+=====================================  ==================================================================
+head ``epoch``                         at the receiving router
+=====================================  ==================================================================
+equal to ``target``                    current, its route is honored
+equal to ``active``, not ``target``    old, its route is honored, and the drain counts it until allocated
+equal to neither                       stale, re-routed, and the drain counts it until re-routed
+=====================================  ==================================================================
+
+A head ejected at the local port is delivered as it arrived (see Header).
+
+- Drain. An input VC holds an old-epoch head when, outside idle, it holds a head not yet allocated an output VC whose ``epoch`` is not ``target``. The router does not run the target epoch while any input VC, the local input included, holds one.
+- A stale head, whose ``epoch`` is neither ``active`` nor ``target`` when it is decoded or when it returns to waiting after its port went down (see Link down at the sender), is re-routed at this router: its route is recomputed from the router's own word of the route epoch as a re-route (see Route function), and it carries ``route`` from then on.
 - A head whose every candidate port is down waits in its VC without blocking the other VCs. It is re-routed in the first cycle in which the phase is draining or idle, and from then on it does not count as an old-epoch head. It is never dropped for that reason.
 - A port held for its unconfirmed records counts as up here while its link is up, unless the candidate counts as down for its head under Sideband, because its port was not in use when the head's routes were made, or because its neighbor is dead in the route epoch (below). A head whose only candidates are on held ports whose links are up is not re-routed. It keeps requesting them, and it can be allocated once the hold has ended, the port is in use and the VC's credit-init has been taken. A held port whose link is down counts as down.
 - A re-route that ends in a failure sinks the packet with a routing-failure record.
 
 We add these rules for the input ports:
 
-- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch older than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with an epoch that is not older than ``target``, allocated, or re-routed. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is older than ``target``.
-- A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` is older than the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
+- A head is held by its VC from the cycle it is written to the input buffer, whether or not it has reached the front. Heads from one neighbor do not always carry their epochs in order (a head routed while the neighbor labeled can follow one routed after its labels became stable), so every held head has its own old bit. The bit is set when the head is written with an epoch other than ``target``, and set for every held head when ``target`` changes. It is cleared when the head is decoded with the epoch ``target``, allocated, or re-routed. A head that returns to waiting after its port went down (see Link down at the sender), whether it was read and not sent or not yet read, is no longer allocated, and its bit is set again when its epoch is not ``target``.
+- A re-route recomputes the route for this router with the arrival port and arrival VC of the head, not fresh, from the plane, network and ``suspect`` of the route the head carries. A head whose ``epoch`` differs from the epoch it is re-routed under has ``suspect`` cleared first, because the fault that set it may have been repaired. At the local input the head is re-routed as fresh.
 - The own word that the route computation reads describes the route epoch, which is ``active`` while labeling. A head that needs a re-route while labeling still waits at the front of its VC, with no VC request, until the phase is draining or idle, so that it is re-routed with the new labels once.
 - An input port re-routes one head at a time, lowest VC first. The first VC request after a re-route comes at the earliest three cycles after the VC asked for it. In the cycle a result is applied no other head is decoded at that port, and a head that was ready for decode stays queued.
 - The ``epoch`` written into a forwarded head is the epoch of the lookahead word of the chosen candidate's port in the cycle after its decode or re-route, in which its next-hop routes are computed from the lookahead words (see Sideband).
 - A candidate whose port has its bit clear in the ``alive`` mask of the router's own word of the route epoch counts as down for its head, whatever route the head carries, so no output VC toward a neighbor that is dead in the route epoch (removed, named by ``OVERRIDE``, or behind a dead link) is allocated. The input port sees the mask through a register, one cycle late, as it sees ``port_up``. An output VC already held toward that port keeps its worm.
-- The receiver compares a head's ``epoch`` with its own epochs by serial arithmetic, so the comparison holds while the head arrives fewer than eight epochs after the epoch it carries. A head that is allocated at the sender and waits there unsent while the receiver runs eight more epochs breaks this, and nothing in this version bounds that wait.
+- Epochs are 4-bit numbers, so a head's ``epoch`` is misread when the receiver has moved sixteen or more epochs past it before the head is decoded, and it then equals ``active`` or ``target`` by wrapping. A head that is allocated at the sender and waits there unsent while the receiver runs sixteen epochs breaks the rule, and nothing in this version bounds that wait.
 
 A head that waits at the front of its VC while the router is draining is allocated an output VC or re-routed within B = R + G cycles. The count starts in the later of the cycle the router enters draining and the cycle the head starts to wait (after its decode, or after it returns to waiting when its port went down). The two terms are:
 
@@ -565,7 +578,7 @@ The controller's ``removal_done`` status rises in ``c + 1``. ``REMOVAL`` bit 1 f
 
 Completion is exact. From ``c`` on, while the command stays set, no flit enters the router, none is left inside it or on a link from it, and no packet record of it is still to come (an epoch-change record still follows each later epoch). The argument follows.
 
-- A neighbor runs an epoch started while the command was set only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not run while it leaves a flagged port out or before a round has counted it again. That word advertises removal. A neighbor that leaves the node out as far or flagged counts it as faulty once the node's last word advertises removal, which every word of the node does from its completion on. So the node's ``alive`` bit is clear in the neighbor's own word of the route epoch from before the run, and in every later epoch while the command is set. A kept word that advertises removal changes the labels, so the count is rebuilt in rounds after it, and the input ports, which see the mask a cycle late, see it clear by the cycle of the run.
+- A neighbor runs an epoch started while the command was set only after it has kept the node's word of that epoch, because a round needs a word from every live port that is not left out, and a neighbor does not run while it leaves a flagged port out or before a round has counted it again. That word advertises removal. Without a kept word of its target the neighbor takes the node's removal flag from the last word received from it (see Sideband), whatever that word's epoch, and every word the node sends advertises removal from its first epoch started while the command was set. So the node's ``alive`` bit is clear in the neighbor's own word of the route epoch from before the run, and in every later epoch while the command is set, whichever part numbers the epochs. A kept word that advertises removal changes the labels, so the count is rebuilt in rounds after it, and the input ports, which see the mask a cycle late, see it clear by the cycle of the run.
 - A candidate toward a port whose ``alive`` bit is clear in the own word of the route epoch counts as down (see Heads and epochs), whatever epoch and route the head carries, so no output VC toward the node is allocated in the cycle of the run or after it. A head that waits for it is re-routed from the neighbor's own word, which does not name the node. The words that the neighbor builds in those cycles show the run (``settled`` at least 1 appears at the earliest in the word built in the cycle after the run), and every allocation toward the node was made before the run, so it shows as a held output VC in every word built after the run. This settles the case of an allocation in the same cycle as a word with ``toward`` clear: a word that counts is built after the run, when no such allocation can be made. ``toward`` therefore falls at most once after the run, and a neighbor's word with ``settled`` at least 1 and ``toward`` clear stays true for as long as the command is set and the link stays up.
 - ``toward`` clear in the word built in cycle ``t`` means that no flit was on the neighbor's pins toward the node in cycles ``t - LinkLatency - LinkSkew`` to ``t``, and that no output VC toward it is held. Each flit reaches the node's pins within ``LinkLatency`` cycles, so every flit the neighbor sent on the link was at the node's pins by ``t - LinkSkew``, and is inside the node (input register, buffer, a later port or an eject queue) or has left it before the word is received. The empty terms then cover it. The rule needs no bound on sideband latency.
 - The node's own output ports are not in use, so every flit it sent reached the neighbor at least ``LinkSkew`` cycles before ``c``, and a link that falls after ``c`` finds no worm to cut and no tail to report as unconfirmed.
