@@ -84,7 +84,7 @@ module tb_input_port
     sr_sb_word_t        hop_word[2];      // lookahead words of the candidate ports when the next-hop routes are made
     bit                 hop_fresh[2];     // that word was new in that cycle
     bit                 hop_known;        // cleared again by a re-route
-    bit                 reroute;          // re-routed here under a newer epoch than its own
+    bit                 reroute;          // re-routed here
     sr_flit_t           flits[$];
     bit                 sink;
     bit                 cut_short;        // truncated at the input link, the last flit is the poisoned tail
@@ -128,8 +128,8 @@ module tb_input_port
   // RE-ROUTE ROUNDS
 
   // One head per round. In the suspect rounds a waiting head has every candidate
-  // port down while the router labels a newer epoch, or a decode head arrives
-  // with an epoch older than the active one. An unused round keeps the head's
+  // port down while the router labels a newer epoch, or a decode head arrives in
+  // idle with an epoch one to seven before the router's. An unused round keeps the head's
   // candidate ports out of use, with a zero lookahead word, until after its
   // decode. A held round holds one candidate's port for unconfirmed records. A cut
   // round catches the tails of up to three packets unsent, each on its own output
@@ -141,9 +141,13 @@ module tb_input_port
   // of the input link, and counts the records of the packet. A dead round clears the
   // alive bit of a candidate's port in the own word while its link stays up, for a
   // head that has another candidate, for a head that has none, or for a worm that
-  // already holds an output VC there.
+  // already holds an output VC there. An epoch round sends a head whose epoch is
+  // nine or more behind active, strictly between active and target, or equal to
+  // active, with a carried route that differs from its re-route. In a return round a
+  // head of the target epoch is allocated while the router labels, and the fall of its
+  // port moves target on, so the head waits again with an epoch between the two.
   typedef enum int {RoundWait, RoundDecode, RoundUnused, RoundHeld, RoundCut, RoundRetreat,
-                    RoundCutOnce, RoundDead} round_kind_e;
+                    RoundCutOnce, RoundDead, RoundEpoch} round_kind_e;
 
   round_kind_e                round_kind;
   Packet                      round_packet;
@@ -253,6 +257,23 @@ module tb_input_port
   int unsigned                dead_worm_left;    // a worm had flits to read after the death
   int unsigned                dead_requests;     // VC requests of a head with a dead candidate
 
+  // Epoch rounds
+  typedef enum int {EpochFar, EpochBetween, EpochActive, EpochReturn} epoch_case_e;
+
+  epoch_case_e                epoch_case;
+  sr_epoch_phase_e            epoch_when;        // phase in which the head arrives
+  int unsigned                epoch_apart;       // target minus active
+  sr_route_t                  carried_route;     // route the head carries
+  sr_route_t                  return_route;      // route after the re-route of a return round
+  logic [MaxSubnets-1:0][3:0] label_usable;      // own word of the target, from the end of labeling
+  logic [MaxNetPorts-1:0]     label_alive;
+  int unsigned                grant_hold;        // cycles from the first VC request before a grant
+  sr_port_t                   return_port;       // allocated candidate of a return round, whose port falls
+  longint                     return_at;         // cycle the model takes the head as waiting again
+  longint                     uncounted_at;      // first cycle the head was seen uncounted, -1 when none
+  int unsigned                rounds_epoch[3];   // by phase of arrival, idle, labeling and draining
+  int unsigned                epoch_counted;     // cycles the head was seen counted for the drain
+
   // SENDER STATE
 
   Packet       vc_q     [NumVcs][$];
@@ -357,11 +378,62 @@ module tb_input_port
     return pool_taken && pool_used() < int'(PoolSlots);
   endfunction
 
-  function automatic logic [VcWidth-1:0] cand_out_vc(Packet pkt, int i);
+  function automatic logic [VcWidth-1:0] route_out_vc(Packet pkt, sr_route_t route, int i);
     sr_port_t port;
-    port = pkt.route.cand_port[i];
+    port = route.cand_port[i];
     if (port == PortLocal) return {pkt.header.msg_class, 1'b0};
-    return {pkt.header.msg_class, ref_vc(NumDims, pkt.route.plane, pkt.route.net, port)};
+    return {pkt.header.msg_class, ref_vc(NumDims, route.plane, route.net, port)};
+  endfunction
+
+  function automatic logic [VcWidth-1:0] cand_out_vc(Packet pkt, int i);
+    return route_out_vc(pkt, pkt.route, i);
+  endfunction
+
+  // The VC request asks for exactly the output VCs of the route, in its order
+  function automatic bit asks_for(sr_va_req_t r, Packet pkt, sr_route_t route);
+    if (r.cand_valid != route.cand_valid || r.equal != route.equal) return 0;
+    for (int i = 0; i < 2; i++)
+      if (route.cand_valid[i] && (r.cand_port[i] != route.cand_port[i] || r.cand_vc[i] != route_out_vc(pkt, route, i)))
+        return 0;
+    return 1;
+  endfunction
+
+  // The VC request asks for candidates of the route only, each in its place
+  function automatic bit on_route(sr_va_req_t r, Packet pkt, sr_route_t route);
+    if ((r.cand_valid & ~route.cand_valid) != '0) return 0;
+    for (int i = 0; i < 2; i++)
+      if (r.cand_valid[i] && (r.cand_port[i] != route.cand_port[i] || r.cand_vc[i] != route_out_vc(pkt, route, i)))
+        return 0;
+    return 1;
+  endfunction
+
+  function automatic bit same_request(Packet pkt, sr_route_t a, sr_route_t b);
+    if (a.cand_valid != b.cand_valid || a.equal != b.equal) return 0;
+    for (int i = 0; i < 2; i++)
+      if (a.cand_valid[i] && (a.cand_port[i] != b.cand_port[i] || route_out_vc(pkt, a, i) != route_out_vc(pkt, b, i)))
+        return 0;
+    return 1;
+  endfunction
+
+  // HEAD EPOCHS
+
+  // A head's epoch is judged only by equality with the router's own epochs, because a
+  // head can arrive more than seven epochs behind them
+  typedef enum int {HeadCurrent, HeadOld, HeadStale} head_epoch_e;
+
+  function automatic head_epoch_e head_epoch(sr_epoch_t e, sr_epoch_state_t state);
+    if (e == state.target) return HeadCurrent;
+    if (e == state.active) return HeadOld;
+    return HeadStale;
+  endfunction
+
+  function automatic int phase_index(sr_epoch_phase_e phase);
+    return (phase == EpochIdle) ? 0 : (phase == EpochLabeling) ? 1 : 2;
+  endfunction
+
+  // A re-route keeps suspect only under the head's own epoch
+  function automatic bit kept_suspect(Packet pkt, sr_epoch_t under);
+    return pkt.header.epoch == under && pkt.header.route.suspect;
   endfunction
 
   // Route at the neighbor on port, where the head arrives on the link VC it leaves on here
@@ -413,10 +485,15 @@ module tb_input_port
     return count;
   endfunction
 
+  function automatic bit epoch_scenario();
+    return scenario == "epoch_far" || scenario == "epoch_between" || scenario == "epoch_active" ||
+           scenario == "epoch_return";
+  endfunction
+
   function automatic bit round_scenario();
     return scenario == "reroute_suspect" || scenario == "unused_port" || scenario == "held_port" ||
            scenario == "cut_queue" || scenario == "retreat_epoch" || scenario == "cut_once" ||
-           scenario == "dead_neighbor";
+           scenario == "dead_neighbor" || epoch_scenario();
   endfunction
 
   // Own word with the neighbor on port q dead
@@ -431,8 +508,9 @@ module tb_input_port
 
   // The allocator model grants no read to the retreat head before its run, and one after it
   function automatic bit switch_held(int v);
-    return round_kind == RoundRetreat && round_packet != null && v == int'(round_packet.in_vc) &&
-           retreat_step < RetreatWaiting && !switch_open;
+    if (round_packet == null || v != int'(round_packet.in_vc)) return 0;
+    if (round_kind == RoundEpoch) return epoch_case == EpochReturn && return_at < 0;
+    return round_kind == RoundRetreat && retreat_step < RetreatWaiting && !switch_open;
   endfunction
 
   // A lookahead word is of the route epoch or a newer one, or far. Its epoch stays in
@@ -583,9 +661,9 @@ module tb_input_port
     if (h.dst == upstream) h.dst = node;
     h.src = random_coords();
     h.ordered = chance(20);
-    // A head older than the active epoch is re-routed, which only the re-route rounds
-    // model, so heads carry the router's epoch or one up to seven newer
-    h.epoch = epoch + sr_epoch_t'($urandom_range(0, 7));
+    // A head of another epoch than the router's is re-routed, which only the rounds
+    // model, so heads carry the router's epoch
+    h.epoch = epoch;
     h.age = chance(20) ? AgeMax : 4'(urange(0, 6));
     h.tag = 16'($urandom);
     h.route = ref_route(NumDims, node, extent, InPort, 1'b0, h.dst, plane, net, h.ordered,
@@ -643,7 +721,7 @@ module tb_input_port
       node[ref_port_dim(InPort)] = extent[ref_port_dim(InPort)] - 1'b1;
     end
     if (scenario == "cut_queue" || scenario == "held_port" || scenario == "retreat_epoch" || scenario == "cut_once" ||
-        scenario == "dead_neighbor")
+        scenario == "dead_neighbor" || epoch_scenario())
       for (int d = 0; d < int'(NumDims); d++) begin
         extent[d] = sr_coord_t'(urange(2, 3));
         node[d] = sr_coord_t'(urange(1, extent[d] - 1));
@@ -719,7 +797,8 @@ module tb_input_port
         link_wait = urange(5, 40);
         flaps_left = 2;
       end
-      "reroute_suspect", "unused_port", "held_port", "cut_queue", "retreat_epoch", "cut_once", "dead_neighbor": begin
+      "reroute_suspect", "unused_port", "held_port", "cut_queue", "retreat_epoch", "cut_once", "dead_neighbor",
+      "epoch_far", "epoch_between", "epoch_active", "epoch_return": begin
         packets_total = 120;
         send_pct = 100;
         max_length = urange(1, 6);
@@ -1547,6 +1626,24 @@ module tb_input_port
         pkt = waiting_head(v, 1'b1, why);
         check(pkt != null, $sformatf("%s: VC request with no head at the front (%s)", vc_text(v), why));
         if (!pkt.hop_known) take_hop_words(pkt);
+
+        // A stale head asks only for its re-route, which waits for draining, and any other keeps its route
+        if (pkt == round_packet && round_kind == RoundEpoch && pkt.reroute) begin
+          check(epoch_state.phase != EpochLabeling && cycle != switch_at,
+                $sformatf("[stale_request] %s: packet %0d of epoch %0d raised a VC request while the router labeled (active %0d, target %0d), before its re-route",
+                          vc_text(v), pkt.id, pkt.header.epoch, epoch_state.active, epoch_state.target));
+          check(!on_route(r, pkt, carried_route) || asks_for(r, pkt, pkt.route),
+                $sformatf("[stale_honored] %s: packet %0d of epoch %0d asks for its carried route (ports %0d and %0d valid %b) under active %0d and target %0d in %s, expected its re-route (ports %0d and %0d valid %b)",
+                          vc_text(v), pkt.id, pkt.header.epoch, carried_route.cand_port[0], carried_route.cand_port[1],
+                          carried_route.cand_valid, epoch_state.active, epoch_state.target, epoch_state.phase.name(),
+                          pkt.route.cand_port[0], pkt.route.cand_port[1], pkt.route.cand_valid));
+        end
+        if (pkt == round_packet && round_kind == RoundEpoch && !pkt.reroute)
+          check(asks_for(r, pkt, carried_route),
+                $sformatf("[honored_rerouted] %s: packet %0d of epoch %0d asks for ports %0d and %0d (valid %b) under active %0d and target %0d in %s, expected its carried route (ports %0d and %0d valid %b)",
+                          vc_text(v), pkt.id, pkt.header.epoch, r.cand_port[0], r.cand_port[1], r.cand_valid,
+                          epoch_state.active, epoch_state.target, epoch_state.phase.name(), carried_route.cand_port[0],
+                          carried_route.cand_port[1], carried_route.cand_valid));
         if (pkt == round_packet && round_kind == RoundUnused)
           check(rise_at >= 0 && cycle > rise_at,
                 $sformatf("%s: packet %0d raised a VC request while its candidate ports were not in use", vc_text(v),
@@ -1644,6 +1741,7 @@ module tb_input_port
       va_won_now[v] = 0;
       if (!va_req[v].valid || va_stall_until[v] > cycle || !chance(va_pct)) continue;
       pkt = waiting_head(v, 1'b0, why);
+      if (round_kind == RoundEpoch && pkt == round_packet && cycle < pkt.first_va + longint'(grant_hold)) continue;
       free0 = va_req[v].cand_valid[0] && pkt.route.cand_valid[0] && !held(pkt.route.cand_port[0], cand_out_vc(pkt, 0));
       free1 = va_req[v].cand_valid[1] && pkt.route.cand_valid[1] && !held(pkt.route.cand_port[1], cand_out_vc(pkt, 1));
       pick = -1;
@@ -1750,13 +1848,36 @@ module tb_input_port
         dead_kind = dead_kind_e'(dead_plan[0] / 3);
         dead_when = dead_when_e'(dead_plan[0] % 3);
       end
+      "epoch_far", "epoch_between", "epoch_active", "epoch_return": begin
+        round_kind = RoundEpoch;
+        case (scenario)
+          "epoch_far": epoch_case = EpochFar;
+          "epoch_between": epoch_case = EpochBetween;
+          "epoch_active": epoch_case = EpochActive;
+          default: epoch_case = EpochReturn;
+        endcase
+        case ((epoch_case == EpochFar) ? urange(0, 2) : (epoch_case == EpochReturn) ? 1 : urange(1, 2))
+          0: epoch_when = EpochIdle;
+          1: epoch_when = EpochLabeling;
+          default: epoch_when = EpochDraining;
+        endcase
+        // A far head stays newer than target by serial arithmetic, and a return round
+        // moves target on once
+        case (epoch_case)
+          EpochFar: epoch_apart = (epoch_when == EpochIdle) ? 0 : urange(1, 6);
+          EpochReturn: epoch_apart = urange(1, 6);
+          EpochBetween: epoch_apart = urange(2, 7);
+          default: epoch_apart = urange(1, 7);
+        endcase
+      end
       default: round_kind = chance(50) ? RoundWait : RoundDecode;
     endcase
     random_own_word(own_usable, own_alive);
 
-    // The route epoch moves on once in a wait round and twice in a retreat round
+    // The route epoch moves on once in a wait round and twice in a retreat round, and
+    // an epoch round starts with target that far after active
     ahead = (round_kind == RoundWait || (round_kind == RoundDead && dead_when != DeadInIdle)) ? 1 :
-            (round_kind == RoundRetreat) ? 2 : 0;
+            (round_kind == RoundRetreat) ? 2 : (round_kind == RoundEpoch) ? epoch_apart : 0;
     for (int q = 1; q <= int'(NumNetPorts); q++)
       if (ref_port_exists(NumDims, node, extent, sr_port_t'(q))) neighbor_word[q-1].epoch = lookahead_epoch(ahead);
     round_lone = chance(35);
@@ -1837,7 +1958,7 @@ module tb_input_port
         next_usable = run_usable;
         next_alive = run_alive;
         clear_port(next_usable, next_alive, kept);
-        retreat_route = reroute_of(pkt, 1'b0, next_usable, next_alive);
+        retreat_route = reroute_of(pkt, kept_suspect(pkt, epoch + 2'd2), next_usable, next_alive);
         retreat_port = kept;
         removed_port = other;
         retreat_epoch = epoch;
@@ -1896,7 +2017,8 @@ module tb_input_port
           next_usable = own_usable;
           next_alive = own_alive;
           for (int q = 1; q <= int'(NumNetPorts); q++) if (dead_ports[q]) clear_port(next_usable, next_alive, sr_port_t'(q));
-          dead_route = reroute_of(pkt, (dead_when == DeadInIdle) ? h.route.suspect : 1'b0, next_usable, next_alive);
+          dead_route = reroute_of(pkt, kept_suspect(pkt, (dead_when == DeadInIdle) ? epoch : epoch + 1'b1), next_usable,
+                                  next_alive);
           if (dead_route.sink) continue;
         end
 
@@ -1946,6 +2068,96 @@ module tb_input_port
         vc_q[pkt.in_vc].push_back(pkt);
         round_packet = pkt;
         rounds_once[once_poison][once_offset+1]++;
+        return;
+      end
+      generated = base;
+      return;
+    end
+
+    // Carried candidates on network ports alive in the own words of both epochs, with
+    // next hops that go on, so a head honored on its carried route is allocated there.
+    // The sender routed it from another word of this router, so it asks for other
+    // output VCs than its re-route.
+    if (round_kind == RoundEpoch) begin
+      sr_epoch_state_t            state;
+      sr_epoch_state_t            rerouted;
+      logic [MaxSubnets-1:0][3:0] sent_usable;
+      logic [MaxNetPorts-1:0]     sent_alive;
+      sr_route_t                  moved;
+      state = '{phase: epoch_when, active: epoch, target: epoch + sr_epoch_t'(epoch_apart), route: epoch};
+      if (epoch_when == EpochDraining) state.route = state.target;
+      // A stale head waits for draining, which routes with the target's own word
+      rerouted = state;
+      if (epoch_when == EpochLabeling) begin
+        rerouted.phase = EpochDraining;
+        rerouted.route = rerouted.target;
+      end
+      // The fall of the allocated port starts the next epoch, which is then the target
+      if (epoch_case == EpochReturn) begin
+        rerouted.target = rerouted.target + 1'b1;
+        rerouted.route = rerouted.target;
+      end
+      return_port = '0;
+      label_usable = own_usable;
+      label_alive = own_alive;
+      if (epoch_when == EpochLabeling && epoch_case != EpochReturn && chance(50))
+        random_own_word(label_usable, label_alive);
+      for (int attempt = 0; attempt < 400; attempt++) begin
+        bit usable_hops;
+        generated = base;
+        pkt = new_packet(-1);
+        h = pkt.header;
+        case (epoch_case)
+          EpochFar: h.epoch = epoch - sr_epoch_t'(chance(50) ? 9 : urange(9, 15 - epoch_apart));
+          EpochBetween: h.epoch = epoch + sr_epoch_t'(urange(1, epoch_apart - 1));
+          EpochReturn: h.epoch = state.target;
+          default: h.epoch = epoch;
+        endcase
+        random_own_word(sent_usable, sent_alive);
+        h.route = ref_route(NumDims, node, extent, InPort, 1'b0, h.dst, h.route.plane, h.route.net, h.ordered,
+                            chance(70), sent_usable, sent_alive, int'(pkt.in_vc[0]));
+        if (h.route.sink || h.route.cand_valid == '0) continue;
+        // Two candidates on ports of their own, and the one allocated falls
+        if (epoch_case == EpochReturn) begin
+          if (h.route.cand_valid != 2'b11 || h.route.cand_port[0] == h.route.cand_port[1]) continue;
+          return_port = h.route.cand_port[urange(0, 1)];
+          label_usable = own_usable;
+          label_alive = own_alive;
+          clear_port(label_usable, label_alive, return_port);
+        end
+        pkt.header = h;
+        pkt.route = h.route;
+        pkt.sink = 1'b0;
+        pkt.flits[0].data[HeaderWidth-1:0] = h;
+        usable_hops = 1;
+        for (int i = 0; i < 2; i++) if (h.route.cand_valid[i]) begin
+          sr_port_t q = h.route.cand_port[i];
+          if (q == PortLocal || q == InPort || !own_alive[q-1] || (!label_alive[q-1] && q != return_port))
+            usable_hops = 0;
+          else if (next_route(pkt, q, cand_out_vc(pkt, i), neighbor_word[q-1]).sink) usable_hops = 0;
+        end
+        if (!usable_hops) continue;
+        moved = reroute_of(pkt, kept_suspect(pkt, rerouted.route), label_usable, label_alive);
+        if (moved.sink || same_request(pkt, moved, h.route)) continue;
+
+        carried_route = h.route;
+        return_route = moved;
+        pkt.reroute = head_epoch(h.epoch, state) == HeadStale;
+        if (pkt.reroute) pkt.route = moved;
+        vc_q[pkt.in_vc].push_back(pkt);
+        round_packet = pkt;
+        epoch_state = state;
+        switch_at = (epoch_when == EpochLabeling && epoch_case != EpochReturn) ? cycle + urange(6, 24) : -1;
+        grant_hold = urange(4, 24);
+        uncounted_at = -1;
+        fall_at = -1;
+        return_at = -1;
+        if (epoch_case == EpochReturn) begin
+          for (int i = 0; i < 2; i++) if (h.route.cand_port[i] != return_port) block_port = h.route.cand_port[i];
+          // Allocated at once, so the fall comes before the labels are stable
+          grant_hold = 0;
+        end
+        rounds_epoch[phase_index(epoch_when)]++;
         return;
       end
       generated = base;
@@ -2033,7 +2245,8 @@ module tb_input_port
 
       pkt.header = h;
       pkt.flits[0].data[HeaderWidth-1:0] = h;
-      cleared = reroute_of(pkt, 1'b0, next_usable, next_alive);
+      cleared = reroute_of(pkt, kept_suspect(pkt, (round_kind == RoundWait) ? epoch + 1'b1 : epoch), next_usable,
+                           next_alive);
       if (cleared.sink) continue;
       stale = reroute_of(pkt, 1'b1, next_usable, next_alive);
 
@@ -2310,7 +2523,45 @@ module tb_input_port
       own_alive = next_alive;
     end
 
+    // Return round: the allocated port falls, which starts the next epoch and drops the
+    // port from the own word, and the head waits again in the cycle after
+    if (round_kind == RoundEpoch && epoch_case == EpochReturn) begin
+      Packet pkt;
+      pkt = round_packet;
+      if (fall_at < 0 && pkt.va_done && pkt.va_visible <= cycle) fall_at = cycle + urange(1, 8);
+      if (fall_at >= 0 && cycle == fall_at) begin
+        port_up[return_port] = 1'b0;
+        epoch_state.target = epoch_state.target + 1'b1;
+        own_usable = label_usable;
+        own_alive = label_alive;
+        switch_at = cycle + urange(6, 24);
+      end
+      if (fall_at >= 0 && cycle == fall_at + 1) begin
+        pkt.va_done = 0;
+        pkt.va_visible = -1;
+        own_hold[pkt.out_port][pkt.out_vc] = -1;
+        pkt.granted = 0;
+        pkt.first_va = -1;
+        pkt.reroute = head_epoch(pkt.header.epoch, epoch_state) == HeadStale;
+        if (pkt.reroute) pkt.route = return_route;
+        pkt.hop_known = 0;
+        block_port = '0;
+        return_at = cycle;
+      end
+    end
+
+    // Labels stable: an epoch round drains with the own word of the target
+    if (round_kind == RoundEpoch && epoch_state.phase == EpochLabeling && switch_at >= 0 && cycle >= switch_at &&
+        round_packet.head_arrive >= 0 && cycle >= round_packet.head_arrive + 4) begin
+      switch_at = cycle;
+      epoch_state.phase = EpochDraining;
+      epoch_state.route = epoch_state.target;
+      own_usable = label_usable;
+      own_alive = label_alive;
+    end
+
     if (round_kind == RoundDead && (dead_from < 0 || epoch_state.phase == EpochLabeling)) return;
+    if (round_kind == RoundEpoch && epoch_state.phase == EpochLabeling) return;
     if (!drained() || cut_due.size() > 0) return;
     if (round_kind == RoundCutOnce) begin
       if (tail_read_at < 0 || cycle < tail_read_at + 16 || cycle <= port_down_at) return;
@@ -2347,6 +2598,56 @@ module tb_input_port
     dead_ports = '0;
     dead_block = '0;
     round_packet = null;
+  endtask
+
+  // EPOCH ROUND DRAIN
+
+  // Outside idle the head counts for the drain from its write until it is allocated or
+  // re-routed. A re-route is applied at the earliest three cycles before the first VC
+  // request after it, and the drain bit may follow a grant or a re-route by two cycles.
+  task automatic check_epoch_drain();
+    Packet pkt;
+    bit    counted;
+    pkt = round_packet;
+    if (round_kind != RoundEpoch || pkt == null || pkt.head_arrive < 0 || epoch_state.phase == EpochIdle) return;
+    counted = drain[pkt.in_vc];
+
+    // A head of the target epoch never counts, and counts again from its return to waiting
+    if (epoch_case == EpochReturn && (fall_at < 0 || cycle < fall_at + 4)) begin
+      if (fall_at < 0 || cycle < fall_at)
+        check(!counted, $sformatf("[current_counted] %s: packet %0d of target epoch %0d counts for the drain (active %0d)",
+                                  vc_text(pkt.in_vc), pkt.id, pkt.header.epoch, epoch_state.active));
+      return;
+    end
+    if (cycle < pkt.head_arrive + 4) return;
+    if (counted) epoch_counted++;
+
+    if (!pkt.reroute) begin
+      if (!pkt.va_done)
+        check(counted, $sformatf("[old_uncounted] %s: packet %0d of epoch %0d waits unallocated under active %0d and target %0d in %s, drain bit low",
+                                 vc_text(pkt.in_vc), pkt.id, pkt.header.epoch, epoch_state.active, epoch_state.target,
+                                 epoch_state.phase.name()));
+      else if (cycle >= pkt.va_visible + 2)
+        check(!counted, $sformatf("[allocated_counted] %s: packet %0d was allocated at %0d and still counts for the drain",
+                                  vc_text(pkt.in_vc), pkt.id, pkt.va_visible));
+      return;
+    end
+
+    if (pkt.first_va < 0) begin
+      check(counted || epoch_state.phase != EpochLabeling,
+            $sformatf("[stale_uncounted] %s: packet %0d of epoch %0d waits for its re-route while the router labels (active %0d, target %0d), drain bit low",
+                      vc_text(pkt.in_vc), pkt.id, pkt.header.epoch, epoch_state.active, epoch_state.target));
+      if (!counted && uncounted_at < 0) uncounted_at = cycle;
+      return;
+    end
+    if (pkt.first_va == cycle)
+      check(uncounted_at < 0 || uncounted_at >= cycle - 2,
+            $sformatf("[stale_uncounted] %s: packet %0d of epoch %0d raised its first VC request after its re-route at %0d, but its drain bit was low at %0d in draining (active %0d, target %0d)",
+                      vc_text(pkt.in_vc), pkt.id, pkt.header.epoch, cycle, uncounted_at, epoch_state.active,
+                      epoch_state.target));
+    if (cycle >= pkt.first_va + 2)
+      check(!counted, $sformatf("[rerouted_counted] %s: packet %0d was re-routed before its VC request at %0d and still counts for the drain",
+                                vc_text(pkt.in_vc), pkt.id, pkt.first_va));
   endtask
 
   // RESET AND LINK
@@ -2472,6 +2773,9 @@ module tb_input_port
     dead_unasked = 0;
     dead_worm_left = 0;
     dead_requests = 0;
+    rounds_epoch = '{default: 0};
+    epoch_counted = 0;
+    uncounted_at = -1;
     if (!$value$plusargs("once_kind=%s", once_kind)) once_kind = "both";
     tail_read_at = -1;
     port_down_at = -1;
@@ -2517,6 +2821,7 @@ module tb_input_port
       check_cut_records();
       check_once_records();
       check_requests();
+      check_epoch_drain();
       check_cut_guard();
       decide_grants();
       begin
@@ -2620,6 +2925,12 @@ module tb_input_port
               if (k != DeadWorm) check(rounds_dead[k][w] >= 5, "too few dead rounds of each kind");
             check(rounds_dead[DeadWorm][DeadInIdle] >= 20 && dead_worm_left >= 15 && dead_asked >= 20 && dead_unasked >= 10 &&
                   dead_requests >= 20, "too few dead rounds of each kind");
+          end else if (epoch_scenario()) begin
+            $display("%s: epoch rounds with the head arriving in idle, labeling and draining: %0d %0d %0d, %0d cycles in which it counted for the drain",
+                     test_name, rounds_epoch[0], rounds_epoch[1], rounds_epoch[2], epoch_counted);
+            check(rounds_epoch[1] >= 20 && (epoch_case == EpochReturn || rounds_epoch[2] >= 20) &&
+                  (epoch_case != EpochFar || rounds_epoch[0] >= 20) && epoch_counted >= 100,
+                  "too few epoch rounds of each kind");
           end else if (scenario == "unused_port") begin
             $display("%s: %0d heads decoded with every candidate port out of use, %0d where the zero word gives another next-hop route",
                      test_name, rounds_unused, rounds_zero_differs);
