@@ -84,13 +84,6 @@ module sr_input_buffer
     return next;
   endfunction
 
-  // Serial epoch order, a is newer than b
-  function automatic logic newer(sr_epoch_t a, sr_epoch_t b);
-    sr_epoch_t diff;
-    diff = a - b;
-    return (diff != '0) && !diff[EpochWidth-1];
-  endfunction
-
   // STAGE 1 REGISTER
 
   sr_flit_t stage_q;
@@ -302,12 +295,13 @@ module sr_input_buffer
     end
   end
 
-  // A suspect mark from an older epoch is dropped, because its fault may have been repaired
-  logic reroute_old;
+  // A suspect mark from another epoch is dropped, because its fault may have been repaired
+  logic reroute_other_epoch;
   logic reroute_suspect;
 
-  assign reroute_old = newer(epoch_i.route, reroute_info_q.epoch);
-  assign reroute_suspect = reroute_info_q.route.suspect && (PortIndex != PortLocal) && !reroute_old;
+  assign reroute_other_epoch = reroute_info_q.epoch != epoch_i.route;
+  assign reroute_suspect = reroute_info_q.route.suspect && (PortIndex != PortLocal) &&
+      !reroute_other_epoch;
 
   // The one route computation of this router for its own heads. The low bit of the VC
   // number is the VC within the class, and the local input uses VC0 of each class.
@@ -836,9 +830,10 @@ module sr_input_buffer
 
   // OLD-EPOCH HEADS
 
-  // Each held head has its own old bit, because a neighbor can send a head routed under
-  // an older epoch after one routed under a newer epoch. A head counts from its write
-  // cycle, before its bit is set.
+  // Each held head has its own old bit, because a neighbor can send heads of several
+  // epochs in any order. A head counts from its write cycle, before its bit is set.
+  // Head epochs are compared for equality only, because a head can carry an epoch more
+  // than seven behind the target, which serial order reads as newer.
   logic      [Depth-1:0]              old_q;
   logic      [Depth-1:0][VcWidth-1:0] slot_vc_q;
   sr_epoch_t                          target_q;
@@ -856,16 +851,16 @@ module sr_input_buffer
       target_q <= epoch_i.target;
 
       if (stage_q.valid) begin
-        old_q[write_slot]     <= stage_q.head && newer(epoch_i.target, stage_header.epoch);
+        old_q[write_slot]     <= stage_q.head && (stage_header.epoch != epoch_i.target);
         slot_vc_q[write_slot] <= stage_q.vc;
       end
 
-      if ((|decode) && !newer(epoch_i.target, header.epoch)) old_q[decode_slot] <= 1'b0;
+      if ((|decode) && (header.epoch == epoch_i.target)) old_q[decode_slot] <= 1'b0;
 
       for (int unsigned v = 0; v < NumVcs; v++) begin
         if (va_grant_i[v].valid) old_q[front_q[v]] <= 1'b0;
-        if (rewind[v]) old_q[confirm_slot_q] <= newer(epoch_i.target, vc_info[v].epoch);
-        if (retreat[v]) old_q[front_q[v]] <= newer(epoch_i.target, vc_info[v].epoch);
+        if (rewind[v]) old_q[confirm_slot_q] <= vc_info[v].epoch != epoch_i.target;
+        if (retreat[v]) old_q[front_q[v]] <= vc_info[v].epoch != epoch_i.target;
       end
 
       if (reroute_apply) old_q[front_q[reroute_vc_q]] <= 1'b0;
@@ -882,7 +877,7 @@ module sr_input_buffer
           drain_o[v] = 1'b1;
         end
       end
-      if (incoming[v] && stage_q.head && newer(epoch_i.target, stage_header.epoch)) begin
+      if (incoming[v] && stage_q.head && (stage_header.epoch != epoch_i.target)) begin
         drain_o[v] = 1'b1;
       end
       if (epoch_i.phase == EpochIdle) drain_o[v] = 1'b0;
@@ -948,6 +943,13 @@ module sr_input_buffer
   DrainOnlyOutsideIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_o != '0 |-> epoch_i.phase != EpochIdle);
+
+  // A head of another epoch than the target counts until allocated or re-routed
+  DecodedOtherEpochStaysOld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|decode) && (header.epoch != epoch_i.target) |=> old_q[$past(
+      decode_slot
+  )]);
 
   EmptyNotDraining :
   assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o |-> drain_o == '0);
@@ -1035,9 +1037,8 @@ module sr_input_buffer
 
     // A head that lost its output VC before it was read counts for the drain again
     RetreatMarksOld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) retreat[v] && newer(
-        epoch_i.target, vc_info[v].epoch
-    ) |=> old_q[$past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retreat[v] && (vc_info[v].epoch != epoch_i.target) |=> old_q[$past(
         front_q[v]
     )]);
 

@@ -87,13 +87,6 @@ module sr_input_vc
     VcSink     // dropping up to the tail
   } state_e;
 
-  // Serial epoch order, a is newer than b
-  function automatic logic newer(sr_epoch_t a, sr_epoch_t b);
-    sr_epoch_t diff;
-    diff = a - b;
-    return (diff != '0) && !diff[EpochWidth-1];
-  endfunction
-
   state_e                                 state_q;
   logic       [         1:0]              cand_valid_q;
   sr_port_t   [         1:0]              cand_port_q;
@@ -109,7 +102,7 @@ module sr_input_vc
   logic                                   closing_q;  // one-flit packet waits for its confirmation
   logic                                   first_q;  // first cycle after decode
   logic                                   second_q;  // second cycle after decode
-  logic                                   stale_q;  // epoch older than active when it began to wait
+  logic                                   stale_q;  // epoch neither active nor target at wait start
   logic                                   rerouted_q;  // route recomputed at this router
   logic       [         1:0]              cand_known_q;  // port in use when next-hop routes were made
   sr_header_t                             info_q;  // header of the packet, route fields as now
@@ -320,8 +313,7 @@ module sr_input_vc
 
   logic unused_arrive;
   assign unused_arrive = ^{arrive_header_i.route, arrive_header_i.age, arrive_header_i.ordered,
-                           arrive_header_i.msg_class, arrive_header_i.epoch,
-                           epoch_i.target};
+                           arrive_header_i.msg_class, arrive_header_i.epoch};
 
   // A worm being sunk ends with its last flit, without a poisoned tail
   assign sink_stop = (state_q == VcSink) && poison_current && (unread_i == '0) && !incoming_i;
@@ -454,7 +446,7 @@ module sr_input_vc
         info_q.epoch <= epoch_i.route;
       end else begin
         age_q   <= header_i.age;
-        stale_q <= newer(epoch_i.active, header_i.epoch);
+        stale_q <= (header_i.epoch != epoch_i.active) && (header_i.epoch != epoch_i.target);
         info_q  <= header_i;
       end
     end else begin
@@ -499,13 +491,13 @@ module sr_input_vc
 
       if (cut && !(read && (front_tail_i || virtual_read))) state_q <= VcSink;
 
-      // A route older than active is made again from the own word, as at decode
+      // A head of neither active nor target is routed again from the own word, as at decode
       if (rewind_o || retreat) begin
         state_q     <= VcWait;
         head_read_q <= 1'b0;
         head_sent_q <= 1'b0;
         closing_q   <= 1'b0;
-        stale_q     <= newer(epoch_i.active, info_q.epoch);
+        stale_q     <= (info_q.epoch != epoch_i.active) && (info_q.epoch != epoch_i.target);
       end
 
       // Age counts the cycles the head lost in allocation
@@ -682,7 +674,24 @@ module sr_input_vc
 
   StaleReturnReroutes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rewind_o || retreat) && newer(epoch_i.active, info_q.epoch) |=> reroute_req_o);
+      (rewind_o || retreat) && (info_q.epoch != epoch_i.active) &&
+      (info_q.epoch != epoch_i.target) |=> reroute_req_o);
+
+  // A head whose epoch was neither active nor target at its decode is granted only after
+  // a re-route
+  logic decoded_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoded_stale_q <= 1'b0;
+    end else if (decode_i) begin
+      decoded_stale_q <= !redecode_i && (header_i.epoch != epoch_i.active) &&
+          (header_i.epoch != epoch_i.target);
+    end
+  end
+
+  StaleHeadNeverHonored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) va_grant_i.valid |-> !decoded_stale_q);
 
   CutRecordOnlyWhenSinking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_set |=> state_q == VcSink);
