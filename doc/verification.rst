@@ -117,6 +117,10 @@ test                              purpose
 ``seven_ahead_far_3d``, ``_4d``   a router held seven epochs ahead meets, over a rising z+ link, a router of another part labeling eight past its target, with two heads for that router queued at it: every step of the case is recorded and a missing one fails ``case_steps``
 ``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
 ``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
+``ip*_epoch_far_seed*``           a head arrives in idle, labeling or draining with an epoch 9 to 15 behind ``active``, which serial arithmetic reads as newer than ``target``: it is re-routed with ``suspect`` cleared and never asks for its carried route, asks for no output VC while the router labels, and outside idle counts for the drain until its re-route
+``ip*_epoch_between_seed*``       the same for a head whose epoch lies strictly between ``active`` and ``target``, in labeling or draining
+``ip*_epoch_active_seed*``        a head of the ``active`` epoch in labeling or draining keeps its carried route and counts for the drain until it is allocated
+``ip*_epoch_return_seed*``        a head of the ``target`` epoch is allocated while the router labels and never counts for the drain, and the fall of its port moves ``target`` on: it waits again with an epoch between ``active`` and ``target``, asks for nothing while the router labels, counts for the drain and is re-routed in draining
 ``label_*_far_eight_drain*``      a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
 ``label_*_removal_*``             a node completes its removal on one side of a cut mesh, and one link rises between it and a router of the other side eight epochs behind it, so the router leaves the node out as far (``removal_far``) or flagged (``removal_flagged``) with no word of its target kept from it. Its labels, ``alive`` and ``usable`` are compared with the model in draining and after its first run, and in every cycle neither its own word of the route epoch nor a neighbor's lookahead word of it may name the node (``removed_alive``)
 ================================  =================================================================================================
@@ -136,6 +140,10 @@ Head epochs
 -----------
 
 The bench takes the lookahead words of a head's candidate ports in the cycle of the head's first VC request after its decode or re-route, which it takes as the cycle in which the next-hop routes are computed (Heads and epochs). A forwarded head must carry the epoch of the chosen candidate's word from that cycle, and its route must be the one computed from the same word. No other epoch is accepted, so there is no window in which either of two epochs passes: a word that changes in that very cycle must be taken new, and one that changes after it must not be taken. Outside the round scenarios a word moves on a random port in a quarter of the cycles and on a candidate port of a new head two cycles after the head is on the pins. A test that forwards 20 heads or more fails unless one of them carried an epoch other than the route epoch and, outside the rounds, one chosen word changed in the cycle of the next-hop routes and one between that cycle and the read.
+
+The bench judges the epoch of an arriving head only by its equality with the router's epochs (Heads and epochs). A head of the ``target`` epoch is current, and a head of the ``active`` epoch is old and keeps its route. Any other head is stale. The bench expects it re-routed at its decode, or when it waits again after its port went down, with ``suspect`` cleared, and it must ask for no output VC while the router labels. Outside the rounds every head carries the router's epoch, because a stale head's re-route moves its decode by a number of cycles that the decode model does not follow.
+
+The epoch rounds also check the drain bit of the head's VC in every cycle outside idle, from the fourth cycle after the head is on the pins. A stale head must count while the router labels and, in draining, up to three cycles before its first VC request after the re-route. An old head must count until the cycle before its grant reaches the port. Neither may count from two cycles after that request or grant. In a return round the head of the ``target`` epoch must not count in any cycle before its port falls, and it is checked again as a stale head from the fourth cycle after the fall. The specification gives no exact cycle for the drain bit, so these bounds leave that slack. On the RTL that ordered head epochs by serial arithmetic, every ``far``, ``between`` and ``return`` test fails at its first round (``stale_request`` or ``stale_honored``). The ``active`` tests pass there as well, because for a head of the ``active`` epoch the serial order and the equality rule agree.
 
 Removal across a join
 =====================
