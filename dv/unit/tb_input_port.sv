@@ -729,7 +729,7 @@ module tb_input_port
     // Heads with two candidates need two hops left ahead along the arrival dimension, where
     // the ld face rule would drop one, and an hd hop of the last plane's inc network that
     // does not end in the top row, where the guard would drop it
-    if (scenario == "dead_neighbor") begin
+    if (scenario == "dead_neighbor" || scenario == "epoch_return") begin
       for (int d = 0; d < int'(NumDims); d++) begin
         extent[d] = 3;
         node[d] = sr_coord_t'(urange(1, 2));
