@@ -48,6 +48,16 @@ module sr_label_engine
   typedef logic [MaxSubnets-1:0][1:0] labels_t;
   typedef logic [MaxSubnets-1:0][3:0] usable_t;
 
+  function automatic usable_t last_hd_bits();
+    usable_t bits;
+    bits = '0;
+    bits[2*LastPlane][UsableHdMinus:UsableHdPlus] = '1;
+    bits[2*LastPlane+1][UsableHdMinus:UsableHdPlus] = '1;
+    return bits;
+  endfunction
+
+  localparam usable_t LastHd = last_hd_bits();  // last plane's hd bits, read by the dead-end term
+
   // Serial comparison of 4-bit epochs, a is newer than b
   function automatic logic epoch_newer(sr_epoch_t a, sr_epoch_t b);
     sr_epoch_t distance;
@@ -203,8 +213,8 @@ module sr_label_engine
 
   // Candidates lie within seven epochs after active, so the newest has the largest distance.
   // A far word or a relabel in idle offers active + 1, and loses to any newer word. Outside
-  // idle a far word eight after target offers target + 1, because it can never be a lookahead
-  // word under the route epoch of target, and a head waiting for that port would hold the run.
+  // idle a far word exactly eight after target is not newer than target, so it offers
+  // target + 1 instead.
   sr_epoch_t target_ahead;  // target minus active
   logic      step_room;  // target + 1 is still within seven of active
 
@@ -340,6 +350,7 @@ module sr_label_engine
   logic [NumNetPorts-1:0] target_hit;
   logic [NumNetPorts-1:0] active_hit;
   logic [NumNetPorts-1:0] word_differs;
+  logic [NumNetPorts-1:0] look_differs;  // lookahead word of a flagged port changes
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_match
     logic    kept_valid;
@@ -432,7 +443,7 @@ module sr_label_engine
       differs_q <= 1'b0;
     end else begin
       arrive_q  <= start_i ? '0 : target_hit;
-      differs_q <= !start_i && (|word_differs);
+      differs_q <= !start_i && (|(word_differs | look_differs));
     end
   end
 
@@ -457,7 +468,13 @@ module sr_label_engine
   sr_sb_word_t [NumNetPorts-1:0]                 target_word;
   logic        [NumNetPorts-1:0]                 target_valid;
   logic        [NumNetPorts-1:0]                 faulty;
+  logic        [NumNetPorts-1:0]                 flagged;  // flagged, no kept word of the target
   logic        [NumNetPorts-1:0][MaxSubnets-1:0] bad;  // faulty or not safe in the subnetwork
+  sr_sb_word_t [NumNetPorts-1:0]                 mask_word;  // word read by masks and dead end
+  logic        [NumNetPorts-1:0]                 mask_valid;
+  logic        [NumNetPorts-1:0][MaxSubnets-1:0] blocked;  // no hop in the subnetwork's masks
+  logic        [NumNetPorts-1:0]                 look_valid_q;
+  sr_sb_word_t [NumNetPorts-1:0]                 look_word_q;
   labels_t                                       label_d;
   usable_t                                       usable_d;
   logic        [NumNetPorts-1:0]                 alive_d;
@@ -465,18 +482,25 @@ module sr_label_engine
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_bad
     assign target_word[n] = bank_word_q[target_bank][n];
     assign target_valid[n] = bank_valid_q[target_bank][n];
-    // A far or flagged neighbor being removed counts as faulty without a kept word, so a
-    // router that leaves it out never runs an epoch that routes into it
-    assign faulty[n] = exists_q[n] &&
-        (!link_up_q[n] || override_i[n] || (target_valid[n] && target_word[n].removal) ||
-         (!target_valid[n] && (rx_far[n] || rx_behind[n]) && rx_word_q[n].removal));
+    assign flagged[n] = exists_q[n] && !target_valid[n] && rx_behind[n];
 
-    // A flagged neighbor left out of the rounds counts as unsafe until its word of the target
-    // is kept, so the labels shown meanwhile only lose hops once it catches up
+    // Without a kept word of the target the removal flag comes from the last word of any
+    // epoch, so a node being removed is dead here once one of its words has arrived
+    assign faulty[n] = exists_q[n] &&
+        (!link_up_q[n] || override_i[n] ||
+         (target_valid[n] ? target_word[n].removal : rx_word_q[n].removal));
+
+    // A flagged port counts as safe in the labels, which form from scratch, but its masks
+    // follow its lookahead word, the word this router routes into it with
+    assign mask_valid[n] = target_valid[n] || (flagged[n] && look_valid_q[n]);
+    assign mask_word[n] = target_valid[n] ? target_word[n] : look_word_q[n];
+
     for (genvar s = 0; s < MaxSubnets; s++) begin : g_subnet
       assign bad[n][s] = faulty[n] ||
-          (exists_q[n] && target_valid[n] && (target_word[n].label[s] != LabelSafe)) ||
-          (exists_q[n] && !target_valid[n] && rx_behind[n]);
+          (exists_q[n] && target_valid[n] && (target_word[n].label[s] != LabelSafe));
+      assign blocked[n][s] = faulty[n] ||
+          (exists_q[n] && mask_valid[n] && (mask_word[n].label[s] != LabelSafe)) ||
+          (flagged[n] && !look_valid_q[n]);
     end
   end
 
@@ -500,21 +524,21 @@ module sr_label_engine
       else if (bad[hd_net][s] && (bad[ld_plus][s] || bad[ld_minus][s])) label_d[s] = LabelUnsafe;
       else label_d[s] = LabelSafe;
 
-      usable_d[s][UsableLdPlus]  = exists_q[ld_plus] && !bad[ld_plus][s];
-      usable_d[s][UsableLdMinus] = exists_q[ld_minus] && !bad[ld_minus][s];
-      usable_d[s][UsableHdPlus]  = exists_q[hd_plus] && !bad[hd_plus][s];
-      usable_d[s][UsableHdMinus] = exists_q[hd_minus] && !bad[hd_minus][s];
+      usable_d[s][UsableLdPlus]  = exists_q[ld_plus] && !blocked[ld_plus][s];
+      usable_d[s][UsableLdMinus] = exists_q[ld_minus] && !blocked[ld_minus][s];
+      usable_d[s][UsableHdPlus]  = exists_q[hd_plus] && !blocked[hd_plus][s];
+      usable_d[s][UsableHdMinus] = exists_q[hd_minus] && !blocked[hd_minus][s];
 
       // Dead-end term, a face neighbor whose own hd hop is not usable can only send a packet
       // back, so the ld hop to it is not offered
       if (s / 2 == LastPlane) begin
         logic [1:0] hd_bit;
         hd_bit = (s % 2 == 0) ? 2'(UsableHdPlus) : 2'(UsableHdMinus);
-        if (face_q[0] && exists_q[hd_net] && target_valid[ld_plus] &&
-            !target_word[ld_plus].usable[s][hd_bit])
+        if (face_q[0] && exists_q[hd_net] && mask_valid[ld_plus] &&
+            !mask_word[ld_plus].usable[s][hd_bit])
           usable_d[s][UsableLdPlus] = 1'b0;
-        if (face_q[1] && exists_q[hd_net] && target_valid[ld_minus] &&
-            !target_word[ld_minus].usable[s][hd_bit])
+        if (face_q[1] && exists_q[hd_net] && mask_valid[ld_minus] &&
+            !mask_word[ld_minus].usable[s][hd_bit])
           usable_d[s][UsableLdMinus] = 1'b0;
       end
     end
@@ -731,13 +755,11 @@ module sr_label_engine
   // only from final labels: a stable count, or in draining a count of the diameter minus
   // one. A neighbor whose labels change shows a lower count, so its fresh words are not
   // taken. The last such word stays in use until the link falls, because an input VC cuts
-  // a worm whose port leaves use.
+  // a worm whose port leaves use. A stable word is taken whatever its epoch, because a head
+  // routed from it carries that epoch, which is one of the neighbor's own.
   logic                          draining;
   logic        [NumNetPorts-1:0] route_final;  // kept word of the route epoch qualifies
-  logic        [NumNetPorts-1:0] rx_current;  // last word is far, of the route epoch or newer
   sr_sb_word_t [NumNetPorts-1:0] route_word;
-  logic        [NumNetPorts-1:0] look_valid_q;
-  sr_sb_word_t [NumNetPorts-1:0] look_word_q;
 
   // A start always enters labeling, so start_i is left out of the draining test
   assign draining = held_q && (epoch_i.phase == EpochDraining);
@@ -774,12 +796,6 @@ module sr_label_engine
       pick[1] = kept_final[1] ? bank_word_q[1][n] : look_held;
     end
 
-    // A far word is judged before the serial order, which cannot compare it with the route
-    // epoch. Its stable labels are final, and a head routed from them carries its epoch.
-    assign rx_current[n] = rx_far[n] || (rx_word_q[n].epoch == epoch_i.route) || epoch_newer(
-        rx_word_q[n].epoch, epoch_i.route
-    );
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         look_valid_q[n] <= 1'b0;
@@ -789,11 +805,30 @@ module sr_label_engine
       end else if (route_final[n]) begin
         look_valid_q[n] <= 1'b1;
         look_word_q[n]  <= route_word[n];
-      end else if (rx_new_q[n] && rx_stable[n] && rx_current[n]) begin
+      end else if (rx_new_q[n] && rx_stable[n]) begin
         look_valid_q[n] <= 1'b1;
         look_word_q[n]  <= rx_word_q[n];
       end
     end
+
+    // Change of a flagged port's lookahead word, found in the cycle before it is written, so
+    // the count clears together with the masks built from the new word. Each candidate is
+    // compared with the held word first, and the epoch tests only pick the result.
+    logic [1:0] bank_moves;
+    logic       rx_moves;
+
+    for (genvar b = 0; b < 2; b++) begin : g_moves
+      assign bank_moves[b] = !look_valid_q[n] ||
+          (bank_word_q[b][n].label != look_word_q[n].label) ||
+          (((bank_word_q[b][n].usable ^ look_word_q[n].usable) & LastHd) != '0);
+    end
+
+    assign rx_moves = !look_valid_q[n] || (rx_word_q[n].label != look_word_q[n].label) ||
+        (((rx_word_q[n].usable ^ look_word_q[n].usable) & LastHd) != '0);
+
+    assign look_differs[n] = flagged[n] && link_up_i[n] &&
+        (route_final[n] ? (final_hit[0] ? bank_moves[0] : bank_moves[1]) :
+                          (rx_new_q[n] && rx_stable[n] && rx_moves));
 
     always_comb begin
       if (route_match[0]) neighbor_word_o[n] = pick[0];
@@ -1041,17 +1076,31 @@ module sr_label_engine
     BehindNotFar :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_behind[n] && (rx_far[n] || rx_newer[n])));
 
-    // A word from the link becomes a lookahead word only when it is far or not older than the
-    // route epoch
-    LookaheadNotOlder :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        link_up_i[n] && look_valid_q[n] && (look_word_q[n] != $past(
+    // A lookahead word changes only to the qualifying kept word of the route epoch, or else to
+    // the last stable word received, whatever its epoch
+    LookaheadTaken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) look_valid_q[n] && (!$past(
+        look_valid_q[n]
+    ) || (look_word_q[n] != $past(
         look_word_q[n]
-    )) && $past(
-        link_up_i[n] && !route_final[n] && !rx_far[n]
-    ) |-> !epoch_newer(
-        $past(epoch_i.route), look_word_q[n].epoch
-    ));
+    ))) |-> $past(
+        link_up_i[n]
+    ) && ($past(
+        route_final[n]
+    ) ? (look_word_q[n] == $past(
+        route_word[n]
+    )) : ($past(
+        rx_new_q[n] && rx_stable[n]
+    ) && (look_word_q[n] == $past(
+        rx_word_q[n]
+    )))));
+
+    LookaheadAnyEpoch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        link_up_i[n] && !route_final[n] && rx_new_q[n] && rx_stable[n]
+    ) |-> look_valid_q[n] && (look_word_q[n] == $past(
+        rx_word_q[n]
+    )));
 
     // Lookahead words of the route epoch carry a count of at least the diameter minus one
     FinalNearStable :
@@ -1077,6 +1126,47 @@ module sr_label_engine
 
   RouteWordEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_word_o.epoch == epoch_i.route);
+
+  // FLAGGED PORTS AND REMOVAL
+
+  for (genvar n = 0; n < NumNetPorts; n++) begin : g_flagged
+    // A flagged port with no kept word of the target is safe in the labels
+    for (genvar s = 0; s < MaxSubnets; s++) begin : g_subnet
+      FlaggedSafeInLabels :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) flagged[n] |-> bad[n][s] == faulty[n]);
+
+      FlaggedMasksFromLookahead :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          flagged[n] |-> blocked[n][s] ==
+          (faulty[n] || !look_valid_q[n] || (look_word_q[n].label[s] != LabelSafe)));
+    end
+
+    // In draining such a port has no kept word of the route epoch, so its masks read exactly
+    // the lookahead word it is routed with
+    FlaggedMaskIsLookahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flagged[n] && draining && link_up_i[n] && look_valid_q[n] |->
+        neighbor_word_o[n] == look_word_q[n]);
+
+    // A change of the labels or last-plane hd bits the masks of a flagged port read, or its
+    // first lookahead word, clears the count with the masks built from it
+    FlaggedLookChangeClearsCount :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        flagged[n] && !start_i
+    ) && !start_i && look_valid_q[n] && (!$past(
+        look_valid_q[n]
+    ) || (look_word_q[n].label != $past(
+        look_word_q[n].label
+    )) || (((look_word_q[n].usable ^ $past(
+        look_word_q[n].usable
+    )) & LastHd) != '0)) |=> ##1 count_q == '0);
+
+    // Removal comes from the kept word of the target, or else from the last word received
+    RemovalFromLastWord :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        exists_q[n] && link_up_q[n] && !override_i[n] |->
+        faulty[n] == (target_valid[n] ? target_word[n].removal : rx_word_q[n].removal));
+  end
 
   if (Cfg.RefreshPeriod < 4) begin : g_refresh_check
     $error("RefreshPeriod must be at least 4");
