@@ -576,7 +576,10 @@ module sr_label_engine
       label_next_q  <= label_d;
       usable_next_q <= usable_d;
       alive_next_q  <= alive_d;
-      changed_q     <= !start_i && (differs_q || (label_d != label_next_q));
+      // A neighbor that turns faulty or alive again, its removal flag taken from a last word of
+      // another epoch included, changes the masks and so restarts the count
+      changed_q     <= !start_i && (differs_q || (label_d != label_next_q) ||
+                                    (alive_d != alive_next_q));
       arrive_next_q <= start_i ? '0 : arrive_q;
       peer_min_q    <= peer_min_d;
     end
