@@ -4214,6 +4214,332 @@ module tb_mesh;
     steps_check(name);
   endtask
 
+  // JOIN OVER TWO LINKS
+
+  // Every listed router runs epoch for 200 cycles in a row, or the case was not built
+  task automatic case_group_runs(string name, int unsigned nodes[$], sr_epoch_t epoch, longint budget, string what);
+    longint start;
+    longint since;
+    start = cycle;
+    since = -1;
+    forever begin
+      bit running;
+      running = 1;
+      foreach (nodes[i]) if (run_epoch[nodes[i]] != epoch) running = 0;
+      if (running) begin
+        if (since < 0) since = cycle;
+        if (cycle - since >= 200) break;
+      end else begin
+        since = -1;
+      end
+      if (cycle - start > budget) begin
+        int unsigned shown;
+        shown = 0;
+        foreach (nodes[i])
+          if (run_epoch[nodes[i]] != epoch && shown++ < 8)
+            $display("router %s runs epoch %0d, advertises %0d", env.node_str(nodes[i]), run_epoch[nodes[i]],
+                     env.advertised[nodes[i]]);
+        steps_fail(name, $sformatf("%s not running epoch %0d %0d cycles after cycle %0d", what, epoch, budget, start));
+      end
+      wait_cycles(1);
+    end
+  endtask
+
+  // Flits of one packet sent on a watched pin
+  function automatic int unsigned packet_flits_sent(int unsigned n, int unsigned p, int unsigned id);
+    int unsigned count;
+    count = 0;
+    foreach (watched[i]) begin
+      int unsigned flit_packet;
+      int unsigned flit_index;
+      if (watched[i].node != n || watched[i].port != p || !watched[i].up) continue;
+      flit_id(watched[i].flit, flit_packet, flit_index);
+      if (flit_packet == id) count++;
+    end
+    return count;
+  endfunction
+
+  // Router L above W and its x- neighbor S form a part of their own, joined
+  // to the rest by L's x+ link to M alone. L's drain is held by a local head
+  // behind a worm from S to X, the x+ neighbor of W. Writes at L and then at
+  // W leave L active on E - 9 with its target E - 2 and W's part on E. The y+
+  // link of W then rises, W drains E + 1 without L, and a packet P for L
+  // reaches W from X with y+ its only candidate, followed in its VC by Q, 32
+  // flits for W. The worm's tail is released only once Q's tail has left X,
+  // which stands for the worm queued behind Q.
+  task automatic test_join_two_links(string name);
+    int unsigned x_plus;
+    int unsigned x_minus;
+    int unsigned y_plus;
+    int unsigned y_minus;
+    int unsigned z_minus;
+    int unsigned router;
+    int unsigned losing;
+    int unsigned source;
+    int unsigned east;
+    int unsigned seam;
+    int unsigned south;
+    int unsigned worm;
+    int unsigned local_head;
+    int unsigned packet;
+    int unsigned queued;
+    int unsigned all_nodes[$];
+    int unsigned around[$];
+    int unsigned others[$];
+    int unsigned rest[$];
+    int unsigned nodes[$];
+    int unsigned wrong;
+    logic [31:0] values[$];
+    logic [31:0] override_value;
+    string       note;
+    sr_epoch_t   base;
+    sr_epoch_t   active;
+    sr_epoch_t   epoch;
+    sr_sb_word_t word;
+    sr_route_t   route;
+    pin_flit_t   head_flits[2];
+    pin_flit_t   tail_flit;
+    longint      writes_done;
+    longint      up_at;
+    longint      router_up;
+    longint      started;
+    longint      stable_at;
+    longint      queued_at;
+    longint      limit;
+    longint      tail_at;
+    longint      release_at;
+    longint      start;
+    longint      took;
+    int unsigned skew;
+    int          step_held;
+    int          step_writes;
+    int          step_parts;
+    int          step_rise;
+    int          step_behind;
+    int          step_drains;
+    int          step_routed;
+    int          step_queued;
+
+    x_plus = 0;
+    x_minus = 1;
+    y_plus = 2;
+    y_minus = 3;
+    z_minus = 5;
+    router = node_at(1, 1, 1, 1);
+    losing = neighbor_of(router, y_plus);
+    source = neighbor_of(losing, x_minus);
+    east = neighbor_of(router, x_plus);
+    seam = neighbor_of(losing, x_plus);
+    south = neighbor_of(east, y_minus);
+    for (int n = 0; n < node_count; n++) begin
+      all_nodes.push_back(n);
+      if (n != int'(losing)) around.push_back(n);
+      if (n == int'(losing) || n == int'(source) || n == int'(seam)) continue;
+      others.push_back(n);
+      if (n != int'(router)) rest.push_back(n);
+    end
+    nodes.push_back(router);
+    nodes.push_back(losing);
+
+    step_held = step_add("a worm from S holds L's x+ output VC toward M and a local head H at L waits for it");
+    step_writes = step_add("seven OVERRIDE writes at L: every other router runs A + 1 to A + 7, L runs none");
+    step_parts = step_add("two OVERRIDE writes at W: W's part idle on E = A + 9 but M, L active E - 9 and target E - 2 with behind set, S idle on E - 2");
+    step_rise = step_add("the y+ link of W rises at both ends and W starts E + 1 at the rise");
+    step_behind = step_add("L holds its trigger: target E - 2, words with behind set");
+    step_drains = step_add("W drains E + 1 with its run held and W's part less W and M runs E + 1");
+    step_routed = step_add("P routed at X from W's stable word of E + 1 reaches W with y+ its only candidate");
+    step_queued = step_add("Q follows P in the same VC on X's x- port");
+
+    fault_start();
+    env.epoch_order_check = 1;
+    // The worm and P wait on purpose for most of the case, so both watchdogs wait longer
+    env.stall_limit = 40000;
+    env.e2e_timeout = 60000;
+
+    // CUT
+
+    // S and L keep their x links only, and the x- link of X's y- neighbor
+    // falls, so Q can reach W only through X on P's VC
+    for (int p = y_plus; p < int'(NumNetPorts); p++) begin
+      if (port_exists(source, p)) link_down(source, p, cycle + 1, 0);
+      if (port_exists(losing, p)) link_down(losing, p, cycle + 1, 0);
+    end
+    link_down(south, x_minus, cycle + 1, 0);
+    wait_cycles(20);
+    wait_group_settled(all_nodes, 6000, "mesh after the cut", base);
+    $display("%s: W %s, L %s, S %s, X %s, M %s, Q from %s, mesh on epoch %0d at cycle %0d", name, env.node_str(router),
+             env.node_str(losing), env.node_str(source), env.node_str(east), env.node_str(seam), env.node_str(south),
+             base, cycle);
+    log_words(router, x_plus);
+    log_words(losing, x_plus);
+    log_words(losing, y_minus);
+    log_words(seam, x_minus);
+
+    // L HELD SEVEN AHEAD
+
+    hold_drain(name, losing, source, east, step_held, worm, local_head);
+    active = run_epoch[losing];
+    override_value = '0;
+    for (int step = 1; step <= 7; step++) begin
+      override_value[z_minus] = ~override_value[z_minus];
+      apb_push(losing, OpWrite, RegOverride, override_value);
+      case_group_runs(name, around, active + sr_epoch_t'(step), 6000, "every router but L");
+    end
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: A = %0d, L EPOCH %s after seven writes", name, active, epoch_str(values[1]));
+    if (run_epoch[losing] == active && values[1][3:0] == active && values[1][7:4] == active + 4'd7)
+      step_reached(step_writes, cycle);
+    else steps_fail(name, "L runs or left its held epochs");
+
+    // W'S PART TWO AHEAD OF L'S TARGET
+
+    writes_done = cycle;
+    epoch = active + 4'd9;
+    override_value = '0;
+    for (int step = 8; step <= 9; step++) begin
+      override_value[y_plus] = ~override_value[y_plus];
+      apb_push(router, OpWrite, RegOverride, override_value);
+      case_group_runs(name, others, active + sr_epoch_t'(step), 6000, "W's part less M");
+    end
+    read_registers(all_nodes, RegEpoch, values);
+    wrong = 0;
+    foreach (values[n]) begin
+      bit fits;
+      if (n == int'(losing))
+        fits = values[n][13:12] != 2'd0 && values[n][3:0] == epoch - 4'd9 && values[n][7:4] == epoch - 4'd2;
+      else if (n == int'(source)) fits = values[n][13:12] == 2'd0 && values[n][3:0] == epoch - 4'd2;
+      else if (n == int'(seam)) fits = values[n][7:4] == epoch;
+      else fits = values[n][13:12] == 2'd0 && values[n][3:0] == epoch;
+      note = "";
+      if (!fits) note = ", not as stated";
+      if (n == int'(losing) || n == int'(source) || n == int'(seam) || n == int'(router) || (!fits && wrong < 8))
+        $display("%s: router %s EPOCH %s%s", name, env.node_str(n), epoch_str(values[n]), note);
+      if (!fits) wrong++;
+    end
+    if (first_word(losing, x_plus, writes_done, epoch - 4'd2, WordBehind, word) < 0) wrong++;
+    if (wrong != 0) steps_fail(name, $sformatf("%0d routers not at the stated epochs before the rise, E = %0d", wrong, epoch));
+    step_reached(step_parts, cycle);
+
+    // STEP 1, THE Y+ LINK OF W RISES
+
+    up_at = cycle + 1;
+    skew = $urandom_range(1);
+    if ($urandom_range(1)) begin
+      link_up_again(router, y_plus, up_at, skew);
+      router_up = up_at;
+    end else begin
+      link_up_again(losing, y_minus, up_at, skew);
+      router_up = up_at + skew;
+    end
+    start = cycle;
+    started = -1;
+    while (started < 0) begin
+      if (cycle - start > 200) steps_fail(name, "W never advertises E + 1 after the rise");
+      next_cycle();
+      started = first_word(router, x_plus, up_at, epoch + 4'd1, WordAny, word);
+    end
+    $display("%s: W's end up in cycle %0d, first word of E + 1 = %0d on its pins in cycle %0d", name, router_up,
+             epoch + 4'd1, started);
+    if (started - router_up <= 12) step_reached(step_rise, started);
+
+    // W drains E + 1 while it leaves L out
+    start = cycle;
+    stable_at = -1;
+    while (stable_at < 0) begin
+      if (cycle - start > 4000) steps_fail(name, "W never shows stable labels of E + 1");
+      next_cycle();
+      stable_at = first_word(router, x_plus, up_at, epoch + 4'd1, WordStable, word);
+    end
+    case_group_runs(name, rest, epoch + 4'd1, 6000, "W's part less W and M");
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: W's stable word of E + 1 on its pins in cycle %0d, W EPOCH %s, L EPOCH %s", name, stable_at,
+             epoch_str(values[0]), epoch_str(values[1]));
+    if (values[0][13:12] == 2'd2 && values[0][3:0] == epoch && values[0][7:4] == epoch + 4'd1 &&
+        first_word(router, x_plus, up_at, epoch + 4'd1, WordSettled, word) < 0)
+      step_reached(step_drains, cycle);
+    void'(word_before(losing, y_minus, cycle, word));
+    if (values[1][3:0] == epoch - 4'd9 && values[1][7:4] == epoch - 4'd2 && word.epoch == epoch - 4'd2 &&
+        word.behind && first_word(losing, y_minus, up_at, epoch - 4'd2, WordAny, word) >= 0)
+      step_reached(step_behind, cycle);
+
+    // STEP 2, P AND Q FROM X
+
+    watch_pin(east, x_minus);
+    watch_pin(router, y_plus);
+    packet = env.add_packet(east, losing, 1'b0, 2, 1'b0);
+    start = cycle;
+    while (!sent_flit(east, x_minus, packet, 0, head_flits[0])) begin
+      if (cycle - start > 1000) steps_fail(name, "P never leaves X on x-");
+      next_cycle();
+    end
+
+    // The NI model takes directed packets of up to 17 flits, so Q's length is set once it is queued
+    queued = env.add_packet(south, router, 1'b0, MaxFlits, 1'b0);
+    env.packets[queued].flits = 32;
+    queued_at = cycle;
+    route = env.packets[packet].route;
+    $display("%s: P = packet %0d taken at X in cycle %0d, sent on x- in cycle %0d on VC %0d, route at W %s, epoch %0d",
+             name, packet, env.packets[packet].injected, head_flits[0].cycle, head_flits[0].flit.vc, route_str(route),
+             env.packets[packet].epoch);
+    if (env.packets[packet].epoch == epoch + 4'd1 && route.cand_valid == 2'b01 &&
+        route.cand_port[0] == sr_port_t'(y_plus + 1))
+      step_reached(step_routed, head_flits[0].cycle + Cfg.LinkLatency);
+    start = cycle;
+    while (!sent_flit(east, x_minus, queued, 0, head_flits[1])) begin
+      if (cycle - start > 1000) steps_fail(name, "Q never leaves X on x-");
+      next_cycle();
+    end
+    void'(sent_flit(east, x_minus, packet, 1, tail_flit));
+    $display("%s: Q = packet %0d sent on x- of X in cycle %0d on VC %0d, P's tail in cycle %0d", name, queued,
+             head_flits[1].cycle, head_flits[1].flit.vc, tail_flit.cycle);
+    if (head_flits[1].flit.vc == head_flits[0].flit.vc && tail_flit.cycle > 0 &&
+        head_flits[1].cycle > tail_flit.cycle)
+      step_reached(step_queued, head_flits[1].cycle);
+    steps_show(name);
+
+    // STEP 3, L'S DRAIN RELEASED ONCE Q'S TAIL HAS LEFT X
+
+    // L cannot run before the release, so a release later than the bound after Q misses it. A failing
+    // wait goes on until W has drained for 16,000 cycles, to show how long the hang lasts.
+    limit = queued_at + 3000;
+    tail_at = -1;
+    while (tail_at < 0) begin
+      if (cycle > limit && cycle > stable_at + 16000) break;
+      next_cycle();
+      tail_at = sent_at(east, x_minus, queued, 1);
+    end
+    if (tail_at < 0 || tail_at > limit) begin
+      read_registers(nodes, RegEpoch, values);
+      note = "still at X";
+      if (tail_at >= 0) note = $sformatf("left X in cycle %0d", tail_at);
+      $display("%s: P at %s, its head on W's y+ pins in cycle %0d (-1 for never), %0d of Q's 32 flits sent into W, Q's tail %s",
+               name, env.node_str(env.packets[packet].at_node), sent_at(router, y_plus, packet, 0),
+               packet_flits_sent(east, x_minus, queued), note);
+      note = "ran nothing";
+      if (first_word(router, x_plus, up_at, epoch + 4'd1, WordSettled, word) >= 0) note = "ran E + 1";
+      $display("%s: W EPOCH %s, W %s since the rise, %0d cycles after its stable word of E + 1", name,
+               epoch_str(values[0]), note, cycle - stable_at);
+      $display("%s: L EPOCH %s, L runs epoch %0d, A = %0d", name, epoch_str(values[1]), run_epoch[losing], active);
+      epoch_hang(name, up_at);
+    end
+    env.inject_hold[source * 2] = 0;
+    release_at = cycle;
+    $display("%s: Q's tail left X in cycle %0d, the worm's tail released in cycle %0d", name, tail_at, release_at);
+
+    // EXPECTED OUTCOME
+
+    wait_epoch_bound(name, release_at, 3000, took);
+    wait_delivered(packet, 2000);
+    wait_delivered(queued, 2000);
+    wait_delivered(worm, 2000);
+    wait_delivered(local_head, 2000);
+    $display("%s: P sent on W's y+ in cycle %0d with epoch %0d, delivered in cycle %0d", name,
+             sent_at(router, y_plus, packet, 0), env.packets[packet].epoch, env.packets[packet].delivered);
+    epoch_labels_check(name);
+    fault_finish(name, nodes);
+    steps_check(name);
+  endtask
+
   // MAIN
 
   initial begin
@@ -4289,6 +4615,7 @@ module tb_mesh;
       "far_epoch_drain":    test_far_epoch_drain(test_name);
       "seven_ahead_far":    test_seven_ahead_far(test_name);
       "removal_flagged":    test_removal_flagged(test_name);
+      "join_two_links":     test_join_two_links(test_name);
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
