@@ -116,6 +116,7 @@ test                              purpose
 ``far_epoch_drain_3d``, ``_4d``   a router drains seven epochs ahead, held by a local head behind a stalled worm, while its neighbors move two epochs past its target: it must run its target and join them
 ``seven_ahead_far_3d``, ``_4d``   a router held seven epochs ahead meets, over a rising z+ link, a router of another part labeling eight past its target, with two heads for that router queued at it: every step of the case is recorded and a missing one fails ``case_steps``
 ``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
+``join_two_links_3d``, ``_4d``    the y+ link of a router rises to a router of another part held seven epochs ahead, which reaches the first router's part over one more link only. A packet for the far router waits at the first with y+ its only candidate, 32 flits for the first router's node follow it in its VC, and the worm that holds the far router's drain is released only once their tail has left the x+ neighbor: every step of the case is recorded (``case_steps``), every router runs one epoch within 3,000 cycles of the release, and every packet arrives once (design review G1)
 ``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
 ``label_*_far_eight_drain*``      a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
 ``label_*_removal_*``             a node completes its removal on one side of a cut mesh, and one link rises between it and a router of the other side eight epochs behind it, so the router leaves the node out as far (``removal_far``) or flagged (``removal_flagged``) with no word of its target kept from it. Its labels, ``alive`` and ``usable`` are compared with the model in draining and after its first run, and in every cycle neither its own word of the route epoch nor a neighbor's lookahead word of it may name the node (``removed_alive``)
@@ -145,6 +146,22 @@ The ``removal_far`` and ``removal_flagged`` scenarios of ``tb_label_mesh`` check
 The bench compares the router's labels, ``alive`` and ``usable`` with the model in its second cycle of draining with the node left out and in the cycle after its first run. In every cycle its own word of the route epoch, and every lookahead word that a neighbor has taken of it, must have the node's ``alive`` bit and ``usable`` bits clear (``removed_alive``). On a copy of the RTL without the rule all four tests fail that check. In 4D the y- neighbor has taken a word of the router's target with a count of 7 that shows the node alive (``label_4d_removal_far`` at cycle 10591, ``label_4d_removal_flagged`` at cycle 6540). In 3D ``label_3d_removal_far`` fails at cycle 11402, where the x- neighbor has taken a word of the router's target with a count of 8 that shows the node alive, and ``label_3d_removal_flagged`` fails at cycle 7083, in the router's own word while it drains.
 
 ``label_3d_removal_flagged`` and ``label_4d_removal_flagged`` also fail with the rule and carry a mark. The node runs its own epochs while it leaves the router out as far, and between them its idle word has ``behind`` clear and an epoch that the router's target beats. The router then counts the node in its rounds as safe and not removed, because no word of the target is kept from it (Sideband), and its own word of the route epoch shows the node alive while it drains (cycle 7115 in 3D, 6589 in 4D). The check is named ``removed_counted`` when the node was counted in this way in that cycle or the four before it. Here the router's labels change with the node, so its count is cleared and it returns to labeling. By the specification's rules a router whose labels do not depend on the node would stay in draining with the node alive for as long as that idle word is the last one, after the node's removal is complete, which the argument of Node removal does not allow for.
+
+Join over two links
+===================
+
+The ``join_two_links`` scenario of ``tb_mesh`` builds the case of design review G1. W is the router at (1,1,1) ((1,1,1,1) in 4D), L its y+ neighbor, S the x- neighbor of L, X the x+ neighbor of W and M the x+ neighbor of L. S and L keep only their x links, so L's link to M is the only link between their part and W's, and the y+ link of W is down. A worm from S to X holds L's x+ output VC with its tail withheld, and a local head of L waits for that VC. Seven ``OVERRIDE`` writes at L take every other router to A + 7 while L stays active on A, and two writes at W then take W's part to E = A + 9. The y+ link of W rises at both ends in the same cycle or one cycle apart. W starts E + 1 and drains it while it leaves L out, and X sends P, two flits for L, with y+ its only candidate at W. Q, 32 flits for W from X's y- neighbor, follows P on X's x- port in the same VC. The worm's tail is released only once Q's tail has left X.
+
+The case differs from the review's wording in four points, each forced by the specification's rules:
+
+- M cannot be idle on E before the rise. It leaves L out as flagged from the first write at W on, so it drains E with its run held while the rest of W's part is idle on E. A router whose live neighbor is flagged never runs an epoch that beats that neighbor's target, so no order of writes and link changes avoids this.
+- A packet for W injected at X takes the dec network, because its y offset is zero and X is above the bottom row, so it would not share P's VC. Q is therefore sent from X's y- neighbor, whose x- link is down, and reaches X in the inc network.
+- The worm enters X from y+ in the dec network and cannot queue behind Q in a VC. The withheld tail stands for that wait.
+- The y+ link of W falls with the cut, after the mesh has run its first epoch, because the monitor learns a link fault from a link that falls.
+
+After the rise L's labels of E - 2 change with the new link (a held trigger), so S starts E - 1, sees L flagged and drains E - 1 with its run held.
+
+On the version before lookahead words of any epoch, both tests build every step and fail ``epoch_hang``: P waits at W, its y+ port never comes into use, 16 of Q's 32 flits are in W, L never runs, and W stays in draining (active E, target E + 1) for 16,004 cycles after its first stable word of E + 1 (``join_two_links_3d`` at cycle 21,913, ``join_two_links_4d`` at cycle 21,605, both with E = 10). With the rule P leaves W on y+ 15 cycles after it left X, with L's epoch E - 2, Q's tail leaves X 42 cycles after Q's head, and every router runs one epoch 297 cycles (3D, epoch E + 2) and 177 cycles (4D, epoch E + 1) after the release (``make test``).
 
 Output port testbench
 =====================
