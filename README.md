@@ -31,7 +31,7 @@ The specification is `doc/interface.rst`. The design reviews and what covers eac
 
 - Four-stage pipeline: pin register, buffer write and head decode, VC and speculative switch allocation with the next-hop route computed for both candidates, buffer read and crossbar into the output register.
 - Lookahead routing over the planes xy and zy (3D) or xy, yz and zw (4D), split into increasing and decreasing networks with the paper's VC assignment, plus the deroute, two escapes, a destination check that reaches a destination behind one dead link, and edge rules (top row detour, far face run and far top corner) under which no pair fails and no packet under way is lost with one dead link or faulty node on meshes with at least three rows along the last plane's hd dimension.
-- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch, except in the cases under Known issues, a router that cannot follow a far neighbor says so in its word (`behind`), so its neighbors stop waiting for it, and it routes to a far neighbor with that neighbor's stable labels. A forwarded head carries the epoch of the receiver's labels that routed it, and no output VC is allocated toward a neighbor that is dead in the router's own labels.
+- PN labels per subnetwork, iterated with the neighbors over the sideband, stability counted in rounds to the mesh diameter, and online reconfiguration through epochs: labeling, draining of old-epoch heads, and the run of the new epoch. Two parts of a mesh that join agree on one epoch, except in the cases under Known issues, and a router that cannot follow a far neighbor says so in its word (`behind`), so its neighbors stop waiting for it. A router routes into a neighbor with that neighbor's last stable labels of any epoch, a forwarded head carries the epoch of those labels, and the receiver honors a head only when that epoch is its active or target epoch and re-routes it otherwise. No output VC is allocated toward a neighbor that is dead in the router's own labels.
 - Link-down handling: worms cut at the sender, poisoned tails at the receiver, unsent heads re-routed from their own slots, heads re-routed when every candidate port is down, and a fault record for each packet that occupied the failed link.
 - Node removal, fault map override, and an epoch-change indication that holds ordered injection while routers change epoch.
 - 32-flit shared input buffer per port (exactly 4,096 data bits in flops) with two reserved slots per VC, credit-init per VC and for the pool, and a sender-side limit on each VC's share of the pool.
@@ -110,11 +110,9 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - With three faulty nodes the peak is 0.296 per live node against 0.45 (`three_faulty_nodes_3d`, marked `throughput`). Load gathers on the links of the six live central routers, and most heads there have one candidate ("Three faulty nodes" in `doc/verification.rst`).
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
 - Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not run while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
-- Two parts that join over two links at once can wait on each other for good (design review G1): a packet for the losing seam router waits at the winning end for a port that comes into use only once the losing part catches up, and the worms behind it hold the losing router's drain. No test builds the case.
-- A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
-- A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
+- A router that drains while it leaves a flagged neighbor out counts that neighbor as safe in its own labels, and only its masks toward the neighbor follow the neighbor's last stable labels (design review H1). Where a fault beyond the flagged router makes the draining router unsafe, its labels are less unsafe than the fixpoint until the flagged router catches up, and a router further out can route a packet into it toward a hop it does not offer, where the packet is sunk. It needs a router held seven epochs ahead and several faults. No test builds the case.
+- A head's `epoch` is one of its receiver's own epochs, and the receiver compares it for equality with its active and target epochs. A head whose receiver has run sixteen or more epochs since that word can match one of them by wrapping and be honored with an old route (Heads and epochs). Nothing bounds the time a head can wait unsent at its sender.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
-- A removed node that leaves a router out as far runs its own epochs, and between them its idle word has `behind` clear and an epoch older than the router's target. The router then counts the node in its rounds as safe and not removed, and its own word of the route epoch shows the node alive while it drains, after the node's removal is complete (design review E2; `label_3d_removal_flagged` and `label_4d_removal_flagged`, marked `removed_counted`). In those tests the router's labels change with the node, so it returns to labeling. A router whose labels do not depend on the node would stay in draining with the node alive, which the argument of Node removal does not allow for.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
