@@ -67,7 +67,8 @@ module sr_tb_link
   // order and at most one per cycle, as a receiver that keeps every flit that
   // much longer would. Credit-init bits pass unchanged. A hold is meant to
   // stay on to the end of the test, because credits still queued when it
-  // ends are lost.
+  // ends are lost. While the hold is frozen no credit is delivered, and the
+  // queue drains at one per cycle once it thaws.
   int         link_index;
   longint     hold_tick = 0;
   logic       hold_on  [2];   // index of the delay line, 1 for credits to end A
@@ -101,7 +102,7 @@ module sr_tb_link
           hold_due[dir].push_back(hold_tick + longint'($urandom_range(sr_tb_pkg::sr_tb_hold::max_cycles,
                                                                       sr_tb_pkg::sr_tb_hold::min_cycles)));
         end
-        if (hold_queue[dir].size() != 0 && hold_due[dir][0] <= hold_tick) begin
+        if (hold_queue[dir].size() != 0 && hold_due[dir][0] <= hold_tick && !sr_tb_pkg::sr_tb_hold::frozen) begin
           hold_out[dir] <= hold_queue[dir].pop_front();
           void'(hold_due[dir].pop_front());
         end

@@ -21,6 +21,8 @@ package sr_tb_pkg;
   localparam int unsigned LinkWindow = 10;  // LinkLatency of both builds
   localparam int HeldTriggerWait = 2 * 64;  // two refresh periods
   localparam int TriggerWordGap = 8;        // a trigger's router shows the old epoch this late only when held
+  localparam int LookaheadLag = LinkWindow + 4;  // a word on the pins is the receiver's lookahead word this late
+  localparam int FlagSetLimit = 64;         // label sets per cycle and epoch for the ways of counting flagged routers
 
   // RESULT LOG
 
@@ -55,6 +57,7 @@ package sr_tb_pkg;
     static bit          to_a;            // credits delivered to end A, else to end B
     static int unsigned min_cycles;
     static int unsigned max_cycles;
+    static bit          frozen;          // no held credit is delivered while set
 
     static function int enroll(string name);
       names.push_back(name);
@@ -195,6 +198,13 @@ package sr_tb_pkg;
     bit          claimed;
   endclass
 
+  // How a neighbor that leaves a flagged router out counts it: by the
+  // labels and hd bits of a lookahead word, or unsafe when none is set
+  typedef struct packed {
+    logic        none;
+    sr_sb_word_t word;
+  } sr_tb_view_t;
+
   // Epoch a beats epoch b in the join order of two parts
   function automatic bit epoch_beats(sr_epoch_t a, sr_epoch_t b);
     sr_epoch_t diff;
@@ -202,21 +212,117 @@ package sr_tb_pkg;
     return (diff >= 1 && diff <= 7) || (diff == 8 && a[3]);
   endfunction
 
-  // Routers left out of the rounds as flagged count as unsafe in every
-  // subnetwork at the neighbors that leave them out
+  // View of the dead-end term only. A forced port counts as alive for the
+  // hd bit that a left-out router's lookahead word shows.
+  class sr_tb_face_mesh extends sr_ref_mesh;
+    bit forced[int unsigned];      // node * MaxNetPorts + port - 1
+
+    function new(int unsigned num_dims, sr_coords_t extent);
+      super.new(num_dims, extent);
+    endfunction
+
+    virtual function bit neighbor_faulty(int unsigned id, sr_port_t port, int unsigned far_id);
+      if (forced.exists(id * MaxNetPorts + int'(port) - 1)) return 0;
+      return super.neighbor_faulty(id, port, far_id);
+    endfunction
+  endclass
+
+  // Routers left out of the rounds as flagged count, at the neighbors that
+  // leave them out, with the labels and the last plane's hd bits of the
+  // port's lookahead word, or as unsafe in every subnetwork while the port
+  // has none. Their labels are given, and the PN rule runs for the rest.
   class sr_tb_flag_mesh extends sr_ref_mesh;
-    bit left_out[];
+    bit          left_out[];
+    bit          counted_none[];   // no lookahead word, unsafe in every subnetwork
+    sr_label_e   counted[];        // node * MaxSubnets + subnet
+    logic [1:0]  counted_hd[];     // hd bits of the last plane's inc and dec subnetworks
+    sr_ref_mesh  face;             // dead-end view, null when the labels give the same hd bits
 
     function new(int unsigned num_dims, sr_coords_t extent);
       super.new(num_dims, extent);
       left_out = new[num_nodes];
+      counted_none = new[num_nodes];
+      counted = new[num_nodes * MaxSubnets];
+      counted_hd = new[num_nodes];
     endfunction
 
-    virtual function sr_label_e start_label(int unsigned id);
+    function sr_label_e given_label(int unsigned id, int unsigned subnet);
       if (faulty[id]) return LabelFaulty;
-      return left_out[id] ? LabelUnsafe : LabelSafe;
+      if (!left_out[id]) return LabelSafe;
+      return counted_none[id] ? LabelUnsafe : counted[id * MaxSubnets + subnet];
+    endfunction
+
+    function void fill_counted();
+      for (int unsigned id = 0; id < num_nodes; id++)
+        for (int unsigned subnet = 0; subnet < MaxSubnets; subnet++)
+          labels[id * MaxSubnets + subnet] = given_label(id, subnet);
+      for (int unsigned subnet = 0; subnet < ref_num_subnets(num_dims); subnet++) begin
+        int unsigned plane;
+        sr_port_t    ld_plus;
+        sr_port_t    ld_minus;
+        sr_port_t    hd_port;
+        bit          changed;
+        plane = subnet / 2;
+        ld_plus = ref_dim_port(ref_ld(num_dims, plane), 1'b0);
+        ld_minus = ref_dim_port(ref_ld(num_dims, plane), 1'b1);
+        hd_port = ref_dim_port(ref_hd(num_dims, plane), subnet % 2 == 1);
+        do begin
+          changed = 0;
+          for (int unsigned id = 0; id < num_nodes; id++) begin
+            sr_coords_t node;
+            if (left_out[id] || labels[id * MaxSubnets + subnet] != LabelSafe) continue;
+            node = coords(id);
+            if (blocked(id, node, hd_port, subnet) &&
+                (blocked(id, node, ld_plus, subnet) || blocked(id, node, ld_minus, subnet))) begin
+              labels[id * MaxSubnets + subnet] = LabelUnsafe;
+              changed = 1;
+            end
+          end
+        end while (changed);
+      end
+      invalidate();
+      build_face();
+    endfunction
+
+    // The dead-end term reads a left-out router's hd bit from its lookahead
+    // word. The face view sets the label of the node behind that hd bit, and
+    // forces its link alive, wherever the word differs from these labels.
+    function void build_face();
+      sr_tb_face_mesh view;
+      int unsigned    last;
+      last = ref_last_plane(num_dims);
+      face = null;
+      view = null;
+      for (int unsigned id = 0; id < num_nodes; id++) begin
+        if (!left_out[id] || counted_none[id] || faulty[id]) continue;
+        for (int unsigned k = 0; k < 2; k++) begin
+          int unsigned subnet;
+          sr_port_t    hd_port;
+          int unsigned hd_far;
+          subnet = 2 * last + k;
+          hd_port = ref_dim_port(ref_hd(num_dims, last), k == 1);
+          if (!has_port(id, hd_port) || hop_safe_at(id, hd_port, subnet) == counted_hd[id][k]) continue;
+          if (view == null) begin
+            view = new(num_dims, extent);
+            foreach (faulty[i]) view.faulty[i] = faulty[i];
+            foreach (link_is_down[i]) view.link_is_down[i] = link_is_down[i];
+            foreach (labels[i]) view.labels[i] = labels[i];
+          end
+          hd_far = far_node(id, hd_port);
+          view.labels[hd_far * MaxSubnets + subnet] = counted_hd[id][k] ? LabelSafe : LabelUnsafe;
+          if (counted_hd[id][k]) view.forced[id * MaxNetPorts + int'(hd_port) - 1] = 1;
+        end
+      end
+      face = view;
     endfunction
   endclass
+
+  // Dead-end view of a label set
+  function automatic sr_ref_mesh face_of(sr_ref_mesh map);
+    sr_tb_flag_mesh flagged;
+    if ($cast(flagged, map) && flagged.face != null) return flagged.face;
+    return map;
+  endfunction
 
   // ENVIRONMENT
 
@@ -372,6 +478,7 @@ package sr_tb_pkg;
     int unsigned far_face_turns;                  // ld- turn back at the far face in row top - 2
     int unsigned earlier_set_hops;                // next routes that match only another set than the newest
     int unsigned flag_sets;                       // label sets with flagged routers left out
+    int unsigned flag_limit_notes;
     int unsigned active_reroutes;                 // re-routes under an epoch only a labeling router routes with
     bit          epoch_order_check;               // words of a router never go back in epoch
     int unsigned failures_forwarded;
@@ -385,6 +492,15 @@ package sr_tb_pkg;
     longint      idle_seen[MaxNodes];              // cycle of the last word with a settled count, -1 for none
     sr_sb_word_t last_word[MaxNodes];              // last word of each router
     bit          word_valid[MaxNodes];
+
+    // Lookahead word that each router's words give its neighbor on each link
+    // since the link came up, index node * MaxNetPorts + port - 1
+    bit          look_valid[MaxNodes*MaxNetPorts];
+    sr_sb_word_t look_word[MaxNodes*MaxNetPorts];
+    longint      look_first[MaxNodes*MaxNetPorts];  // cycle of the first one
+    longint      look_cycle[MaxNodes*MaxNetPorts];  // cycle the present one replaced the one before
+    bit          look_prev_valid[MaxNodes*MaxNetPorts];
+    sr_sb_word_t look_prev[MaxNodes*MaxNetPorts];
 
     function new(int unsigned num_dims, int unsigned radix);
       this.num_dims = num_dims;
@@ -860,8 +976,10 @@ package sr_tb_pkg;
                              sr_port_t arrive, bit vc, int k);
       sr_ref_mesh labeled;
       labeled = label_sets[header.epoch][k];
-      if (header.route == labeled.route_at(coords[next], arrive, vc, 1'b0, coords[packets[id].dst], route.plane,
-                                           route.net, packets[id].ordered, route.suspect))
+      if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
+                                    route.plane, route.net, packets[id].ordered, route.suspect,
+                                    labeled.usable(coords[next], face_of(labeled)), labeled.alive(coords[next]),
+                                    int'(vc)))
         return 1;
 
       // The next router clears the bits of its own dead links at once, but the
@@ -872,7 +990,7 @@ package sr_tb_pkg;
         sr_ref_mesh direct;
         sr_ref_mesh face;
         direct = variant[0] ? masked(header.epoch, k) : labeled;
-        face = variant[1] ? masked(header.epoch, k) : labeled;
+        face = variant[1] ? masked(header.epoch, k) : face_of(labeled);
         if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                       route.plane, route.net, packets[id].ordered, route.suspect,
                                       direct.usable(coords[next], face), direct.alive(coords[next]),
@@ -890,7 +1008,7 @@ package sr_tb_pkg;
           direct = partly_masked(header.epoch, k, ports, subset);
           for (int unsigned variant = 0; variant < 3; variant++) begin
             sr_ref_mesh face;
-            face = (variant == 0) ? labeled : (variant == 1) ? masked(header.epoch, k) : direct;
+            face = (variant == 0) ? face_of(labeled) : (variant == 1) ? masked(header.epoch, k) : direct;
             if (header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                           route.plane, route.net, packets[id].ordered, route.suspect,
                                           direct.usable(coords[next], face), direct.alive(coords[next]),
@@ -901,10 +1019,11 @@ package sr_tb_pkg;
       end
 
       // A router that leaves a flagged neighbor out of its rounds counts it
-      // unsafe but alive until it keeps a word of the epoch from it (Joining
-      // parts), so a removed neighbor that had not advertised the epoch when
-      // the head reached this router can still be alive in the word it was
-      // routed with. Unsafe and faulty clear the same usable bits.
+      // alive until its last word advertises removal, unsafe while the port
+      // has no lookahead word (Joining parts), so a removed neighbor that had
+      // not advertised the epoch when the head reached this router can still
+      // be alive in the word it was routed with. Unsafe and faulty clear the
+      // same usable bits.
       begin
         logic [MaxNetPorts-1:0] alive;
         alive = labeled.alive(coords[next]);
@@ -917,7 +1036,7 @@ package sr_tb_pkg;
         if (alive != labeled.alive(coords[next]) &&
             header.route == ref_route(num_dims, coords[next], extent, arrive, 1'b0, coords[packets[id].dst],
                                       route.plane, route.net, packets[id].ordered, route.suspect,
-                                      labeled.usable(coords[next]), alive,
+                                      labeled.usable(coords[next], face_of(labeled)), alive,
                                       int'(vc)))
           return 1;
       end
@@ -987,7 +1106,7 @@ package sr_tb_pkg;
       carried = packets[id].route;
       suspect = carried.suspect && !epoch_newer(epoch, packets[id].epoch);
       direct = variant[0] ? masked(epoch, k) : label_sets[epoch][k];
-      face = variant[1] ? masked(epoch, k) : label_sets[epoch][k];
+      face = variant[1] ? masked(epoch, k) : face_of(label_sets[epoch][k]);
       return ref_route(num_dims, coords[node], extent, packets[id].arrive, packets[id].arrive == PortLocal,
                        coords[packets[id].dst], carried.plane, carried.net, packets[id].ordered,
                        suspect, direct.usable(coords[node], face), direct.alive(coords[node]),
@@ -1272,6 +1391,10 @@ package sr_tb_pkg;
         sr_tb_flag_mesh flagged_copy;
         flagged_copy = new(num_dims, extent);
         foreach (flagged.left_out[i]) flagged_copy.left_out[i] = flagged.left_out[i];
+        foreach (flagged.counted_none[i]) flagged_copy.counted_none[i] = flagged.counted_none[i];
+        foreach (flagged.counted[i]) flagged_copy.counted[i] = flagged.counted[i];
+        foreach (flagged.counted_hd[i]) flagged_copy.counted_hd[i] = flagged.counted_hd[i];
+        flagged_copy.face = flagged.face;
         copy = flagged_copy;
       end else begin
         copy = new(num_dims, extent);
@@ -1417,6 +1540,10 @@ package sr_tb_pkg;
       index = node * MaxNetPorts + port_index;
       end_up[index] = up;
       end_cycle[index] = cycle;
+      if (!up) begin
+        look_forget(index);
+        look_forget(far_end(node, port_index) * MaxNetPorts + (port_index ^ 1));
+      end
       foreach (changes[i])
         if (changes[i].is_link && changes[i].value == !up)
           for (int k = 0; k < int'(changes[i].num_ends); k++)
@@ -1424,12 +1551,15 @@ package sr_tb_pkg;
               arm_end(i, k, cycle + 2);
     endfunction
 
+    // A left-out router keeps its counted labels and its removal flag
     function sr_ref_mesh changed_map(sr_tb_change change, sr_ref_mesh source);
-      sr_ref_mesh map;
+      sr_ref_mesh     map;
+      sr_tb_flag_mesh flagged;
       map = copy_map(source);
       if (change.is_link) map.set_link_down(coords[change.node], sr_port_t'(change.port_index + 1), change.value);
-      else map.set_node_faulty(coords[change.node], change.value);
-      map.compute_labels();
+      else if (!left_out_of(map, change.node)) map.set_node_faulty(coords[change.node], change.value);
+      if ($cast(flagged, map)) flagged.fill_counted();
+      else map.compute_labels();
       return map;
     endfunction
 
@@ -1437,6 +1567,22 @@ package sr_tb_pkg;
       foreach (a.faulty[i]) if (a.faulty[i] != b.faulty[i]) return 0;
       foreach (a.link_is_down[i]) if (a.link_is_down[i] != b.link_is_down[i]) return 0;
       for (int unsigned n = 0; n < num_nodes; n++) if (left_out_of(a, n) != left_out_of(b, n)) return 0;
+      return same_counted(a, b);
+    endfunction
+
+    // Left-out routers counted with the same labels and hd bits
+    function bit same_counted(sr_ref_mesh a, sr_ref_mesh b);
+      sr_tb_flag_mesh flagged_a;
+      sr_tb_flag_mesh flagged_b;
+      if (!$cast(flagged_a, a) || !$cast(flagged_b, b)) return 1;
+      for (int unsigned n = 0; n < num_nodes; n++) begin
+        if (!flagged_a.left_out[n]) continue;
+        if (flagged_a.counted_none[n] != flagged_b.counted_none[n]) return 0;
+        if (flagged_a.counted_none[n]) continue;
+        if (flagged_a.counted_hd[n] != flagged_b.counted_hd[n]) return 0;
+        for (int unsigned s = 0; s < ref_num_subnets(num_dims); s++)
+          if (flagged_a.counted[n * MaxSubnets + s] != flagged_b.counted[n * MaxSubnets + s]) return 0;
+      end
       return 1;
     endfunction
 
@@ -1507,13 +1653,122 @@ package sr_tb_pkg;
                changes[index].created, node_str(changes[index].end_node[k]), epoch, label_sets[epoch].size());
     endfunction
 
+    // LOOKAHEAD WORDS OF FLAGGED ROUTERS
+
+    // A word a router sends on a live link, as the link partner takes it
+    function void port_word(int unsigned node, int unsigned port_index, sr_sb_word_t word);
+      int unsigned index;
+      int unsigned far;
+      bit          taken;
+      index = node * MaxNetPorts + port_index;
+      far = far_end(node, port_index);
+
+      // A word one round short is the lookahead word of a receiver that drains its epoch
+      taken = int'(word.stability) >= int'(mesh.diameter);
+      if (!taken && int'(word.stability) + 1 == int'(mesh.diameter) && word_valid[far] &&
+          last_word[far].epoch == word.epoch && int'(last_word[far].stability) >= int'(mesh.diameter) &&
+          last_word[far].settled == 0)
+        taken = 1;
+      if (!taken) return;
+
+      if (!look_valid[index]) begin
+        look_first[index] = cycle;
+        look_cycle[index] = cycle;
+        look_prev_valid[index] = 0;
+      end else if (view_of(look_word[index]) != view_of(word)) begin
+        look_prev[index] = look_word[index];
+        look_prev_valid[index] = 1;
+        look_cycle[index] = cycle;
+      end
+      look_word[index] = word;
+      look_valid[index] = 1;
+    endfunction
+
+    function void look_forget(int unsigned index);
+      look_valid[index] = 0;
+      look_prev_valid[index] = 0;
+    endfunction
+
+    // The fields of a word that a flagged router is counted with
+    function sr_sb_word_t view_of(sr_sb_word_t word);
+      sr_sb_word_t view;
+      int unsigned last;
+      last = ref_last_plane(num_dims);
+      view = '0;
+      view.label = word.label;
+      view.usable[2*last][2] = word.usable[2*last][2];
+      view.usable[2*last+1][3] = word.usable[2*last+1][3];
+      return view;
+    endfunction
+
+    // Every way the receiver on this link can count the sender now. Near a
+    // change of the word, or of its absence, the receiver can still count
+    // it the way before.
+    function void look_views(int unsigned index, ref sr_tb_view_t views[$]);
+      sr_tb_view_t view;
+      if (!look_valid[index] || cycle - look_first[index] < LookaheadLag) begin
+        view = '0;
+        view.none = 1;
+        add_view(views, view);
+      end
+      if (look_valid[index]) begin
+        view = '0;
+        view.word = view_of(look_word[index]);
+        add_view(views, view);
+        if (look_prev_valid[index] && cycle - look_cycle[index] < LookaheadLag) begin
+          view.word = view_of(look_prev[index]);
+          add_view(views, view);
+        end
+      end
+    endfunction
+
+    function void add_view(ref sr_tb_view_t views[$], input sr_tb_view_t view);
+      foreach (views[i]) if (views[i] == view) return;
+      views.push_back(view);
+    endfunction
+
+    // A label set of the epoch already counts the left-out routers this way
+    function bit flag_set_known(int e, int unsigned nodes[$], sr_tb_view_t chosen[$]);
+      foreach (label_sets[e][k]) begin
+        sr_tb_flag_mesh flagged;
+        bit             same;
+        if (!$cast(flagged, label_sets[e][k])) continue;
+        same = 1;
+        foreach (epoch_map[e].link_is_down[i])
+          if (flagged.link_is_down[i] != epoch_map[e].link_is_down[i]) same = 0;
+        for (int unsigned n = 0; n < num_nodes && same; n++)
+          if (flagged.left_out[n] != (n inside {nodes})) same = 0;
+          else if (!flagged.left_out[n] && flagged.faulty[n] != epoch_map[e].faulty[n]) same = 0;
+        foreach (nodes[i]) begin
+          int unsigned n;
+          n = nodes[i];
+          if (!same) break;
+          if (flagged.faulty[n] != last_word[n].removal || flagged.counted_none[n] != chosen[i].none) same = 0;
+          else if (!chosen[i].none && !same_view(flagged, n, chosen[i].word)) same = 0;
+        end
+        if (same) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit same_view(sr_tb_flag_mesh flagged, int unsigned n, sr_sb_word_t word);
+      int unsigned last;
+      last = ref_last_plane(num_dims);
+      if (flagged.counted_hd[n] != {word.usable[2*last+1][3], word.usable[2*last][2]}) return 0;
+      for (int unsigned s = 0; s < ref_num_subnets(num_dims); s++)
+        if (flagged.counted[n * MaxSubnets + s] != sr_label_e'(word.label[s])) return 0;
+      return 1;
+    endfunction
+
     // A router whose word has behind set is left out as flagged by every
-    // neighbor outside idle whose target beats the flagged word's epoch, and
-    // those neighbors label their target with it unsafe. Each set of routers
-    // left out at once gives the neighbors' epoch a label set.
+    // neighbor outside idle whose target beats the flagged word's epoch. Each
+    // way those neighbors can count the routers left out at once gives their
+    // epoch a label set, in which a left-out router is faulty only when its
+    // last word advertises removal.
     function void flag_step();
-      bit left_out[16][MaxNodes];
-      bit any[16];
+      bit          left_out[16][MaxNodes];
+      bit          any[16];
+      sr_tb_view_t views[int][$];               // epoch * MaxNodes + node
       foreach (left_out[e, n]) left_out[e][n] = 0;
       foreach (any[e]) any[e] = 0;
       for (int unsigned n = 0; n < num_nodes; n++) begin
@@ -1521,6 +1776,7 @@ package sr_tb_pkg;
         for (int q = 1; q <= int'(num_net_ports); q++) begin
           int unsigned far;
           sr_epoch_t   epoch;
+          sr_tb_view_t found[$];
           if (!mesh.exists(coords[n], sr_port_t'(q)) || fault_map.link_down(coords[n], sr_port_t'(q))) continue;
           far = node_index(mesh.neighbor(coords[n], sr_port_t'(q)));
           epoch = last_word[far].epoch;
@@ -1529,31 +1785,69 @@ package sr_tb_pkg;
             continue;
           left_out[epoch][n] = 1;
           any[epoch] = 1;
+          if (views.exists(int'(epoch) * MaxNodes + n)) found = views[int'(epoch) * MaxNodes + n];
+          look_views(n * MaxNetPorts + q - 1, found);
+          views[int'(epoch) * MaxNodes + n] = found;
         end
       end
+
       for (int e = 0; e < 16; e++) begin
-        sr_tb_flag_mesh map;
-        bit known;
+        int unsigned nodes[$];
+        int unsigned combinations;
         if (!any[e]) continue;
-        known = 0;
-        foreach (label_sets[e][k]) begin
-          bit same;
-          same = 1;
-          foreach (epoch_map[e].faulty[i]) if (label_sets[e][k].faulty[i] != epoch_map[e].faulty[i]) same = 0;
-          foreach (epoch_map[e].link_is_down[i])
-            if (label_sets[e][k].link_is_down[i] != epoch_map[e].link_is_down[i]) same = 0;
-          for (int unsigned n = 0; n < num_nodes && same; n++)
-            if (left_out_of(label_sets[e][k], n) != left_out[e][n]) same = 0;
-          if (same) known = 1;
+        combinations = 1;
+        for (int unsigned n = 0; n < num_nodes; n++)
+          if (left_out[e][n]) begin
+            nodes.push_back(n);
+            combinations *= views[e * MaxNodes + n].size();
+          end
+        if (combinations > FlagSetLimit) begin
+          if (flag_limit_notes++ < 10)
+            $display("flagged routers of epoch %0d can be counted in %0d ways, label sets made for the first %0d, cycle %0d",
+                     e, combinations, FlagSetLimit, cycle);
+          combinations = FlagSetLimit;
         end
-        if (known) continue;
-        map = new(num_dims, extent);
-        foreach (epoch_map[e].faulty[i]) map.faulty[i] = epoch_map[e].faulty[i];
-        foreach (epoch_map[e].link_is_down[i]) map.link_is_down[i] = epoch_map[e].link_is_down[i];
-        for (int unsigned n = 0; n < num_nodes; n++) map.left_out[n] = left_out[e][n];
-        map.compute_labels();
-        push_label_set(sr_epoch_t'(e), map);
-        flag_sets++;
+        for (int unsigned c = 0; c < combinations; c++) begin
+          sr_tb_flag_mesh map;
+          sr_tb_view_t    chosen[$];
+          int unsigned    rest;
+          rest = c;
+          foreach (nodes[i]) begin
+            chosen.push_back(views[e * MaxNodes + nodes[i]][rest % views[e * MaxNodes + nodes[i]].size()]);
+            rest = rest / views[e * MaxNodes + nodes[i]].size();
+          end
+          if (flag_set_known(e, nodes, chosen)) continue;
+          map = new(num_dims, extent);
+          foreach (epoch_map[e].faulty[i]) map.faulty[i] = epoch_map[e].faulty[i];
+          foreach (epoch_map[e].link_is_down[i]) map.link_is_down[i] = epoch_map[e].link_is_down[i];
+          foreach (nodes[i]) begin
+            sr_tb_view_t view;
+            int unsigned n;
+            int unsigned last;
+            n = nodes[i];
+            last = ref_last_plane(num_dims);
+            view = chosen[i];
+            map.left_out[n] = 1;
+            map.faulty[n] = last_word[n].removal;
+            map.counted_none[n] = view.none;
+            for (int unsigned s = 0; s < ref_num_subnets(num_dims); s++)
+              map.counted[n * MaxSubnets + s] = sr_label_e'(view.word.label[s]);
+            map.counted_hd[n] = {view.word.usable[2*last+1][3], view.word.usable[2*last][2]};
+          end
+          map.fill_counted();
+          push_label_set(sr_epoch_t'(e), map);
+          flag_sets++;
+          begin
+            string text;
+            text = "";
+            foreach (nodes[i])
+              text = {text, $sformatf(" %s%s", node_str(nodes[i]),
+                                      chosen[i].none ? " unsafe" : $sformatf(" labels %h hd %b", chosen[i].word.label,
+                                                                               map.counted_hd[nodes[i]]))};
+            $display("flagged routers left out for epoch %0d, cycle %0d:%s, a label set more (%0d sets)", e, cycle, text,
+                     label_sets[e].size());
+          end
+        end
       end
     endfunction
 

@@ -111,7 +111,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
 - Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not run while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
 - Two parts that join over two links at once can wait on each other for good (design review G1): a packet for the losing seam router waits at the winning end for a port that comes into use only once the losing part catches up, and the worms behind it hold the losing router's drain. No test builds the case.
-- A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
+- A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). A router that leaves its x+ and y+ neighbors out as flagged sinks a packet it re-routes toward a node beyond both, though no link failed (`flagged_pair_reroute_3d` and `flagged_pair_reroute_4d`, marked `flagged_reroute`). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
 - A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
 - A removed node that leaves a router out as far runs its own epochs, and between them its idle word has `behind` clear and an epoch older than the router's target. The router then counts the node in its rounds as safe and not removed, and its own word of the route epoch shows the node alive while it drains, after the node's removal is complete (design review E2; `label_3d_removal_flagged` and `label_4d_removal_flagged`, marked `removed_counted`). In those tests the router's labels change with the node, so it returns to labeling. A router whose labels do not depend on the node would stay in draining with the node alive, which the argument of Node removal does not allow for.
