@@ -15,7 +15,6 @@ mark                 tests                                                      
 ``run_bound``        ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
 ``case_steps``       ``seven_ahead_far_3d``, ``seven_ahead_far_4d``                                        every step of the scenario's case is reached
 ``removed_counted``  ``label_3d_removal_flagged``, ``label_4d_removal_flagged``                            no word of a router names a removed neighbor that it counts in its rounds as safe and not removed
-``flagged_reroute``  ``flagged_pair_reroute_3d``, ``flagged_pair_reroute_4d``                              a packet re-routed by a router that leaves two flagged neighbors out is delivered with no record
 ===================  ====================================================================================  ============================================================
 
 The throughput check comes last in its test. The sweep's drains and the run's functional checks (``finish_checks`` and, with faulty nodes, ``fault_finish``) run before it, and the accepted throughput of each load is printed only after they have passed.
@@ -52,78 +51,78 @@ An epoch number gets a new fault map when a router advertises it and no instance
 
 A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it, and a router that leaves a flagged neighbor out counts it with the labels of that port's lookahead word, or as unsafe in every subnetwork while the port has none. The monitor therefore keeps, for each epoch number, every label set the specification allows it to have: its fault map, the same map with a held trigger's change for the epochs the held router labels from then on (a trigger counts as held when its router still shows the old epoch 8 cycles after it), and a map for each way in which the neighbors of a group of flagged routers can count them in their epoch. Each set's labels are computed by the reference model.
 
-The bench sees the sideband words on every link, so it keeps for each link direction the port's lookahead word as the receiver can have it: the last word with stable labels that the sender put on the link while both ends were up, or a word one round short while the receiver drains that word's epoch. In a flagged set a left-out router has the labels of that word, and the dead-end term reads the last plane's hd bits of the word, while the PN rule runs for the other routers only. The router counts as unsafe in every subnetwork when the port has no such word or got its first one less than 14 cycles before (the link latency and the receiver's registers), and a word that was replaced in that time is also tried. A left-out router counts as faulty exactly when its last word advertises removal. A set is made for every combination of these choices over the routers left out at once, up to 64 per epoch and cycle, and the monitor prints a line when it leaves combinations out. A next-hop route is accepted when it matches one of them. A re-route at a labeling router is also tried under the epochs that router advertised since its last idle word. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+The bench sees the sideband words on every link, so it keeps for each link direction the port's lookahead word as the receiver can have it: the last word with stable labels that the sender put on the link while both ends were up, or a word one round short while the receiver drains that word's epoch. In a flagged set a left-out router has the labels of that word, and the dead-end term reads the last plane's hd bits of the word, while the PN rule runs for the other routers only. The router counts as unsafe in every subnetwork when the port has no such word or got its first one less than 14 cycles before (the link latency and an allowance of four cycles for the receiver's registers, chosen for the bench and not given by the specification), and a word that was replaced in that time is also tried. A left-out router counts as faulty exactly when its last word advertises removal. A set is made for every combination of these choices over the routers left out at once, up to 64 per epoch and cycle, and the monitor prints a line when it leaves combinations out. A next-hop route is accepted when it matches one of them. A re-route at a labeling router is also tried under the epochs that router advertised since its last idle word. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
 
-======================================  =================================================================================================
-test                                    purpose
-======================================  =================================================================================================
-``route_compute_mesh_3d``               every route input, both arrival VCs of every network port included, on the fault-free 4x4x4 mesh and under every link and node fault on 3x3x3
-``route_compute_mesh_4d``               the same for 3x3x3x3 and 2x2x2x3
-``route_compute_random_seed*``          random masks and extents
-``route_unsafe_destination_3d``         a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
-``route_enum_3d``, ``_4d``              every pair arrives on the fault-free mesh and under every single link fault, with no dependency cycle when every re-route is counted
-``route_enum_*_nodes``                  the same under every single node fault
-``route_enum_*_transition``             packets under way when a single fault appears, failing on any lost packet state
-``route_enum_*_reroutes``               the same check with every re-route under the new labels counted in the dependency graph
-``route_enum_*_union``                  the same check with one dependency graph for every fault set
-``route_enum_*_adjacent_nodes``         two adjacent faulty nodes, failing pairs counted, failing on a dependency cycle
-``route_enum_*_links_at_node``          two dead links at one node, counted in the same way
-``route_enum_*_plane_sets``             two or three dead links in one plane, counted in the same way
-``ip*``                                 input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
-``ip*_reroute_suspect_seed*``           heads with ``suspect`` set are re-routed under a newer epoch, either after waiting with every candidate port down while the router labels or at decode with an older epoch, and must carry the model's route with ``suspect`` cleared
-``ip*_unused_port_seed*``               a head is decoded while its candidate ports are out of use with a zero lookahead word, and the ports come into use 1 to 20 cycles later with a stable word: the head makes no VC request before that and leaves with the next-hop route of the stable word (design review E10)
-``ip*_held_port_seed*``                 one candidate's port is held for unconfirmed records: a head leaves on its free other candidate with the route it carried, an equal head moves its preference off the held port, and a lone head on a held port keeps requesting it until the hold ends (E14)
-``ip*_cut_queue_seed*``                 tails of up to three packets, each on its own output port, are caught unsent while the controller takes no record: every cut record and its fields, no switch request from a VC that holds an output VC while two cut records wait, and a waiting head that keeps its requests (E12)
-``out*``                                output ports: random traffic, reset in mid-traffic, single-VC and multi-VC rates, blocked VCs, cuts and unconfirmed records at link drops, a short link
-``alloc*``                              one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
-``alloc*_turnback_seed*``               heads on the last plane's hd+ and ld+ inputs and on the local input leave by their own port (the ld- turn back at the far face is not generated), against other heads for the same ports (no other input asks for its own port, because the allocators do not accept such a request)
-``regs_3d_map``, ``regs_4d_map``        every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
-``regs_*_events_seed*``                 each meeting case of the register map, interrupt enables, ``ERRORS`` per port, node removal
-``regs_*_random_seed*``                 random transfers with controller events forced into the same and neighboring cycles
-``regs_3d_reset``, ``_4d_reset``        reset before, within and between transfers, each followed by an access in its first cycle
-``mesh_latency_3d``, ``_4d``            head latency from every input of an interior router, local included, on an idle mesh
-``mesh_streaming``                      17-flit packets leave on consecutive cycles
-``mesh_single_vc_stream``               one VC streaming alone, rate against the stated limit
-``uniform_3d_seed*``                    4x4x4 uniform random, 9-flit packets, both classes, accepted throughput
-``uniform_4d_seed*``                    3x3x3x3 uniform random, both classes, all checks
-``o1_response_drain``                   two NIs hold request ready low while responses to them back up; each ejects at least two response flits per credit loop, the guarantee between the classes
-``o2_many_to_one``                      many sources to one destination in one class
-``o3_back_to_back``                     short packets queued behind a blocked head in one VC
-``backpressure``                        random eject ready everywhere at moderate load
-``reset_traffic``                       reset of the whole mesh in mid-traffic, then traffic again
-``router_reset_alone_*``                one interior router reset alone at 0.3 offered load, for 400 cycles and then for 40, with both ends of its links down while it is in reset: quiet outputs in reset, an access in the first cycle after, a head offered then taken only after the router runs its epoch, every router on the newest epoch, loss only inside the router and on its links, traffic through it again, counters
-``mesh_counters_3d``, ``_4d``           ``FLIT_IN``, ``FLIT_OUT`` and ``ERRORS`` of every router against the monitors after a traffic run
-``label_*``                             join after reset, link down at interior, edge and corner links, node faults, two adjacent nodes, override, removal, skewed and repeated flaps, triggers while labeling and draining, a drain bit held, one router reset, random link changes; labels and masks against the model's fixpoint, epoch order, phase rules, the indication and the refresh bound
-``reconfig_record_queue*``              records offered by every port in one cycle, overflow, pop while pushing, epoch-change records
-``link_down_3d_*``, ``_4d_*``           a link at an interior, edge or corner position goes down at 50% load: cycles until every router runs the new epoch, lost packets each reported by a record
-``fault_header_two_hops_past``          a link fails while a worm's header is two hops past it
-``fault_next_to_destination``           a dead hd link beside the destination forces a deroute in the last plane
-``fault_edge_corner``                   faults on a corner link, an edge link and a corner node in turn
-``two_adjacent_nodes``                  two neighboring nodes fail in the same cycle
-``ordered_epoch_change``                ordered flows across two link failures, with the NI waiting for acknowledgements while ``epoch_change_o`` is high
-``trigger_during_labeling``             a second fault while routers label the first
-``trigger_during_drain``                a second fault while routers drain the first
-``node_removal_mid_traffic``            the node-removal command under traffic, the removal-complete bit and interrupt
-``link_down_every_flit``                worms of 1, 2, 5 and 17 flits cut at every flit position, with the flit unsent on the pins or lost on the wire
-``link_flap_skewed``                    link flaps with the far end up to 12 cycles late or early, and a short bounce
-``three_faulty_nodes_3d``               uniform random traffic with three faulty nodes, accepted throughput per live node
-``mesh_join_8``, ``mesh_join_9``        the 4x4x4 mesh is cut between z = 1 and z = 2, OVERRIDE writes move the low part on until it runs 8 or 9 epochs after the high part (one link of the low part goes down when the count is odd), and every link of the seam comes back up under traffic inside each part: words never go back in epoch, every router runs one epoch within 3,000 cycles of the first rise, then traffic crosses the seam and every packet arrives once
-``mesh_far_face_turn``                  streams in each column run along row top - 2 onto the far face towards the far top corner while the hd+ link out of the far face node of that row fails and comes back. The test fails when no head turns back on the ld- port there (Route function, step 8)
-``mesh_removal_allocated``              long worms cross an interior node in every dimension with stalling destinations when its removal is commanded. After ``REMOVAL`` bit 1 reads set, no flit may reach, leave or eject at the node, and every packet not bound for it must arrive whole
-``removal_fallback_3d``, ``_4d``        the y+ neighbor of a router is removed while heads wait on x+ for a slow neighbor, and x+ falls 5 to 40 cycles after the run: no head may take y+ toward the removed node
-``cut_record_*``                        worms of 4 and 5 flits cut 1 and 2 cycles after their head, and a poisoned tail caught unsent: exactly one cut record per packet
-``link_flap_burst_3d``, ``_4d``         three or four links of one interior router fall and rise together, four bursts at 50 to 100% load: every router runs the newest epoch within the bound
-``far_epoch_drain_3d``, ``_4d``         a router drains seven epochs ahead, held by a local head behind a stalled worm, while its neighbors move two epochs past its target: it must run its target and join them
-``seven_ahead_far_3d``, ``_4d``         a router held seven epochs ahead meets, over a rising z+ link, a router of another part labeling eight past its target, with two heads for that router queued at it: every step of the case is recorded and a missing one fails ``case_steps``
-``flagged_pair_reroute_3d``, ``_4d``    the drains of the x+ and y+ neighbors S and R of a router N are held while eight ``OVERRIDE`` writes at N make its epoch far for both, and a packet P routed toward N by its x- neighbor W from N's word of two epochs before waits there for credits until N drains with S and R left out as flagged. N re-routes P, which must be delivered with no record, and once the drains are released every router must run the newest epoch within 3,000 cycles. W keeps draining while P holds its output VC, so W is not required to run the seventh epoch. Every step of the case is recorded and a missing one fails ``case_steps``
-``removal_flagged_3d``, ``_4d``         a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
-``ip*_dead_neighbor_seed*``             a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
-``label_*_far_eight_drain*``            a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
-``label_*_removal_*``                   a node completes its removal on one side of a cut mesh, and one link rises between it and a router of the other side eight epochs behind it, so the router leaves the node out as far (``removal_far``) or flagged (``removal_flagged``) with no word of its target kept from it. Its labels, ``alive`` and ``usable`` are compared with the model in draining and after its first run, and in every cycle neither its own word of the route epoch nor a neighbor's lookahead word of it may name the node (``removed_alive``)
-======================================  =================================================================================================
+================================  =================================================================================================
+test                              purpose
+================================  =================================================================================================
+``route_compute_mesh_3d``         every route input, both arrival VCs of every network port included, on the fault-free 4x4x4 mesh and under every link and node fault on 3x3x3
+``route_compute_mesh_4d``         the same for 3x3x3x3 and 2x2x2x3
+``route_compute_random_seed*``    random masks and extents
+``route_unsafe_destination_3d``   a healthy destination that is unsafe in the packet's subnetwork is reached through ``alive``
+``route_enum_3d``, ``_4d``        every pair arrives on the fault-free mesh and under every single link fault, with no dependency cycle when every re-route is counted
+``route_enum_*_nodes``            the same under every single node fault
+``route_enum_*_transition``       packets under way when a single fault appears, failing on any lost packet state
+``route_enum_*_reroutes``         the same check with every re-route under the new labels counted in the dependency graph
+``route_enum_*_union``            the same check with one dependency graph for every fault set
+``route_enum_*_adjacent_nodes``   two adjacent faulty nodes, failing pairs counted, failing on a dependency cycle
+``route_enum_*_links_at_node``    two dead links at one node, counted in the same way
+``route_enum_*_plane_sets``       two or three dead links in one plane, counted in the same way
+``ip*``                           input port: random traffic, full buffer, queued short packets behind a blocked head, sinking, reset in mid-traffic, late link-up and idle drops, decode order and stage timing
+``ip*_reroute_suspect_seed*``     heads with ``suspect`` set are re-routed under a newer epoch, either after waiting with every candidate port down while the router labels or at decode with an older epoch, and must carry the model's route with ``suspect`` cleared
+``ip*_unused_port_seed*``         a head is decoded while its candidate ports are out of use with a zero lookahead word, and the ports come into use 1 to 20 cycles later with a stable word: the head makes no VC request before that and leaves with the next-hop route of the stable word (design review E10)
+``ip*_held_port_seed*``           one candidate's port is held for unconfirmed records: a head leaves on its free other candidate with the route it carried, an equal head moves its preference off the held port, and a lone head on a held port keeps requesting it until the hold ends (E14)
+``ip*_cut_queue_seed*``           tails of up to three packets, each on its own output port, are caught unsent while the controller takes no record: every cut record and its fields, no switch request from a VC that holds an output VC while two cut records wait, and a waiting head that keeps its requests (E12)
+``out*``                          output ports: random traffic, reset in mid-traffic, single-VC and multi-VC rates, blocked VCs, cuts and unconfirmed records at link drops, a short link
+``alloc*``                        one-hot grants, eligibility, preference, normal over speculative, age levels, fairness, a saturated head behind a worm
+``alloc*_turnback_seed*``         heads on the last plane's hd+ and ld+ inputs and on the local input leave by their own port (the ld- turn back at the far face is not generated), against other heads for the same ports (no other input asks for its own port, because the allocators do not accept such a request)
+``regs_3d_map``, ``regs_4d_map``  every register and pattern, reset values, read-only writes, every unmapped word, unaligned addresses
+``regs_*_events_seed*``           each meeting case of the register map, interrupt enables, ``ERRORS`` per port, node removal
+``regs_*_random_seed*``           random transfers with controller events forced into the same and neighboring cycles
+``regs_3d_reset``, ``_4d_reset``  reset before, within and between transfers, each followed by an access in its first cycle
+``mesh_latency_3d``, ``_4d``      head latency from every input of an interior router, local included, on an idle mesh
+``mesh_streaming``                17-flit packets leave on consecutive cycles
+``mesh_single_vc_stream``         one VC streaming alone, rate against the stated limit
+``uniform_3d_seed*``              4x4x4 uniform random, 9-flit packets, both classes, accepted throughput
+``uniform_4d_seed*``              3x3x3x3 uniform random, both classes, all checks
+``o1_response_drain``             two NIs hold request ready low while responses to them back up; each ejects at least two response flits per credit loop, the guarantee between the classes
+``o2_many_to_one``                many sources to one destination in one class
+``o3_back_to_back``               short packets queued behind a blocked head in one VC
+``backpressure``                  random eject ready everywhere at moderate load
+``reset_traffic``                 reset of the whole mesh in mid-traffic, then traffic again
+``router_reset_alone_*``          one interior router reset alone at 0.3 offered load, for 400 cycles and then for 40, with both ends of its links down while it is in reset: quiet outputs in reset, an access in the first cycle after, a head offered then taken only after the router runs its epoch, every router on the newest epoch, loss only inside the router and on its links, traffic through it again, counters
+``mesh_counters_3d``, ``_4d``     ``FLIT_IN``, ``FLIT_OUT`` and ``ERRORS`` of every router against the monitors after a traffic run
+``label_*``                       join after reset, link down at interior, edge and corner links, node faults, two adjacent nodes, override, removal, skewed and repeated flaps, triggers while labeling and draining, a drain bit held, one router reset, random link changes; labels and masks against the model's fixpoint, epoch order, phase rules, the indication and the refresh bound
+``reconfig_record_queue*``        records offered by every port in one cycle, overflow, pop while pushing, epoch-change records
+``link_down_3d_*``, ``_4d_*``     a link at an interior, edge or corner position goes down at 50% load: cycles until every router runs the new epoch, lost packets each reported by a record
+``fault_header_two_hops_past``    a link fails while a worm's header is two hops past it
+``fault_next_to_destination``     a dead hd link beside the destination forces a deroute in the last plane
+``fault_edge_corner``             faults on a corner link, an edge link and a corner node in turn
+``two_adjacent_nodes``            two neighboring nodes fail in the same cycle
+``ordered_epoch_change``          ordered flows across two link failures, with the NI waiting for acknowledgements while ``epoch_change_o`` is high
+``trigger_during_labeling``       a second fault while routers label the first
+``trigger_during_drain``          a second fault while routers drain the first
+``node_removal_mid_traffic``      the node-removal command under traffic, the removal-complete bit and interrupt
+``link_down_every_flit``          worms of 1, 2, 5 and 17 flits cut at every flit position, with the flit unsent on the pins or lost on the wire
+``link_flap_skewed``              link flaps with the far end up to 12 cycles late or early, and a short bounce
+``three_faulty_nodes_3d``         uniform random traffic with three faulty nodes, accepted throughput per live node
+``mesh_join_8``, ``mesh_join_9``  the 4x4x4 mesh is cut between z = 1 and z = 2, OVERRIDE writes move the low part on until it runs 8 or 9 epochs after the high part (one link of the low part goes down when the count is odd), and every link of the seam comes back up under traffic inside each part: words never go back in epoch, every router runs one epoch within 3,000 cycles of the first rise, then traffic crosses the seam and every packet arrives once
+``mesh_far_face_turn``            streams in each column run along row top - 2 onto the far face towards the far top corner while the hd+ link out of the far face node of that row fails and comes back. The test fails when no head turns back on the ld- port there (Route function, step 8)
+``mesh_removal_allocated``        long worms cross an interior node in every dimension with stalling destinations when its removal is commanded. After ``REMOVAL`` bit 1 reads set, no flit may reach, leave or eject at the node, and every packet not bound for it must arrive whole
+``removal_fallback_3d``, ``_4d``  the y+ neighbor of a router is removed while heads wait on x+ for a slow neighbor, and x+ falls 5 to 40 cycles after the run: no head may take y+ toward the removed node
+``cut_record_*``                  worms of 4 and 5 flits cut 1 and 2 cycles after their head, and a poisoned tail caught unsent: exactly one cut record per packet
+``link_flap_burst_3d``, ``_4d``   three or four links of one interior router fall and rise together, four bursts at 50 to 100% load: every router runs the newest epoch within the bound
+``far_epoch_drain_3d``, ``_4d``   a router drains seven epochs ahead, held by a local head behind a stalled worm, while its neighbors move two epochs past its target: it must run its target and join them
+``seven_ahead_far_3d``, ``_4d``   a router held seven epochs ahead meets, over a rising z+ link, a router of another part labeling eight past its target, with two heads for that router queued at it: every step of the case is recorded and a missing one fails ``case_steps``
+``flagged_pair_reroute_*``        the drains of the x+ and y+ neighbors S and R of a router N are held while eight ``OVERRIDE`` writes at N make its epoch far for both, and a packet P routed toward N by its x- neighbor W from N's word of two epochs before waits there for credits until N drains with S and R left out as flagged. N re-routes P, which must be delivered with no record, and once the drains are released every router must run the newest epoch within 3,000 cycles. W stays in draining while P holds its output VC unsent, although Heads and epochs counts only heads not yet allocated as old-epoch heads, so the test does not require W to run the seventh epoch. Every step of the case is recorded and a missing one fails ``case_steps``
+``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
+``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
+``label_*_far_eight_drain*``      a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
+``label_*_removal_*``             a node completes its removal on one side of a cut mesh, and one link rises between it and a router of the other side eight epochs behind it, so the router leaves the node out as far (``removal_far``) or flagged (``removal_flagged``) with no word of its target kept from it. Its labels, ``alive`` and ``usable`` are compared with the model in draining and after its first run, and in every cycle neither its own word of the route epoch nor a neighbor's lookahead word of it may name the node (``removed_alive``)
+================================  =================================================================================================
 
 A head arrives on either VC of a network port, so the route compute sweeps drive ``arrival_vc_i`` with both values there and with VC0 at the local port. Only the 4D hold reads that VC. Run once with a copy of the model that ignores the arrival VC it is given, ``route_compute_mesh_4d`` finds 169,920 of its 24,702,768 routes different from the RTL.
 

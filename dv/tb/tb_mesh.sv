@@ -4334,6 +4334,8 @@ module tb_mesh;
     log_words(west, 0);
     watch_pin(west, 0);
     watch_pin(west, 2);
+    watch_pin(router, 0);
+    watch_pin(router, 2);
     $display("%s: N %s, S %s, R %s, W %s, X %s, X0 = %0d", name, env.node_str(router), env.node_str(east),
              env.node_str(north), env.node_str(west), env.node_str(dst), base);
 
@@ -4398,8 +4400,8 @@ module tb_mesh;
 
     // SEVENTH WRITE
 
-    // W is not required to run while P holds its output VC, because the
-    // router keeps W in draining for as long as P waits there unsent
+    // W is not required to run. It stays in draining for as long as P waits
+    // there allocated and unsent, though such a head is no old-epoch head.
     override_value[PortZMinus] = ~override_value[PortZMinus];
     apb_push(router, OpWrite, RegOverride, override_value);
     wait_group(around, base + 4'd7, 6000, "every router but S, R and W");
@@ -4489,6 +4491,16 @@ module tb_mesh;
                                   name, packet, arrive, env.packets[packet].state.name(),
                                   env.node_str(env.packets[packet].at_node), cycle - arrive));
       wait_cycles(1);
+    end
+    begin
+      pin_flit_t  exit_flit;
+      sr_header_t header;
+      for (int p = 0; p <= 2; p += 2)
+        if (sent_flit(router, p, packet, 0, exit_flit)) begin
+          header = exit_flit.flit.data[HeaderWidth-1:0];
+          $display("%s: P leaves N on port %0d in cycle %0d with epoch %0d", name, p + 1, exit_flit.cycle,
+                   header.epoch);
+        end
     end
     $display("%s: P delivered at %s in cycle %0d after %0d hops, %0d cycles after it reached N", name,
              env.node_str(dst), env.packets[packet].delivered, env.packets[packet].hops,

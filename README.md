@@ -111,15 +111,16 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - On a mesh with only two rows along the last plane's hd dimension (for example 4x2x4), a packet for the far top corner that stepped onto the far face in the lower row is lost when the link above it fails (4 packet states on 4x2x4, 9 on 3x3x2x3). The required meshes have three or more rows and lose none.
 - Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not run while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
 - Two parts that join over two links at once can wait on each other for good (design review G1): a packet for the losing seam router waits at the winning end for a port that comes into use only once the losing part catches up, and the worms behind it hold the losing router's drain. No test builds the case.
-- A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). A router that leaves its x+ and y+ neighbors out as flagged sinks a packet it re-routes toward a node beyond both, though no link failed (`flagged_pair_reroute_3d` and `flagged_pair_reroute_4d`, marked `flagged_reroute`). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
+- A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
 - A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
 - A removed node that leaves a router out as far runs its own epochs, and between them its idle word has `behind` clear and an epoch older than the router's target. The router then counts the node in its rounds as safe and not removed, and its own word of the route epoch shows the node alive while it drains, after the node's removal is complete (design review E2; `label_3d_removal_flagged` and `label_4d_removal_flagged`, marked `removed_counted`). In those tests the router's labels change with the node, so it returns to labeling. A router whose labels do not depend on the node would stay in draining with the node alive, which the argument of Node removal does not allow for.
+- A router does not run its target epoch while a head taken at its local input holds an output VC and waits unsent for credits, although Heads and epochs counts only heads not yet allocated as old-epoch heads. In `flagged_pair_reroute_3d` and `_4d` the x- neighbor of the router stays in draining for as long as the packet waits there with its credits withheld, so the test does not require that neighbor to run. Network input ports were not tried in this way.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - `ip3d_x_cut_queue_seed1`, `ip3d_y_cut_queue_seed2` and `ip4d_w_cut_queue_seed3` fail their own check that the cut-record guard held a worm back (marked `guard_reach`). With the records counted as Fault records states (the one on offer has left the queue), no round of the scenario has a worm to hold back while two records wait behind the one on offer (design review E12). Every cut record is offered with its fields and none is lost.
-- The mesh monitor holds every label set that an epoch number can have (a held trigger's change, a group of flagged routers counted as unsafe), each computed by the reference model, and accepts a next-hop route that matches any of them. In the link flap burst tests these sets pile up (up to 29 for one epoch in 3D), so the check there is looser than in the other fault tests. The time after which a trigger counts as held (8 cycles) was taken from runs, not from the specification. The monitor is not told about `OVERRIDE` writes.
+- The mesh monitor holds every label set that an epoch number can have (a held trigger's change, each way in which the neighbors of a group of flagged routers can count them), each computed by the reference model, and accepts a next-hop route that matches any of them. In the link flap burst and join tests these sets pile up (up to 72 for one epoch in `link_flap_burst_3d` and 87 in `mesh_join_9`), so the check there is looser than in the other fault tests. Where more than 64 ways arise at once (8,192 in `mesh_join_9`, with 13 routers left out within 14 cycles of their links coming up), the monitor makes sets for the first 64 only, so it can refuse a route that the specification allows, though it never accepts one more. The time after which a trigger counts as held (8 cycles) was taken from runs, and the 14 cycles after which a port has the lookahead word of a flagged neighbor were chosen from the link latency, neither from the specification. The monitor is not told about `OVERRIDE` writes.
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered. The proof counts from the cycle after the input VC sees the target's mask of alive neighbors, the second or third cycle of draining, while the specification counts from the first.
