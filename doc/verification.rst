@@ -49,7 +49,9 @@ An epoch number gets a new fault map when a router advertises it and no instance
 - A trigger held while ``target`` is seven epochs ahead of ``active`` starts nothing and reaches the labels of ``target``. When a trigger router keeps advertising its old epoch for 128 cycles, the change goes to that epoch.
 - A router in reset has no epoch, and its link changes are no triggers. A change whose ends both lack an epoch, as after a reset of the whole mesh, goes to the newest epoch, because the routers label the epoch they join from the link state as it is then.
 
-A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it, and a router that leaves a flagged neighbor out counts it as unsafe. The monitor therefore keeps, for each epoch number, every label set the specification allows it to have: its fault map, the same map with a held trigger's change for the epochs the held router labels from then on (a trigger counts as held when its router still shows the old epoch 8 cycles after it), and the map with each group of flagged routers counted as unsafe for their neighbors' epoch. Each set's labels are computed by the reference model. A next-hop route is accepted when it matches one of them. A re-route at a labeling router is also tried under the epochs that router advertised since its last idle word. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
+A held trigger can leave routers that ran ``target`` before it with labels that lack the change, while routers that label ``target`` later include it, and a router that leaves a flagged neighbor out counts it with the labels of that port's lookahead word, or as unsafe in every subnetwork while the port has none. The monitor therefore keeps, for each epoch number, every label set the specification allows it to have: its fault map, the same map with a held trigger's change for the epochs the held router labels from then on (a trigger counts as held when its router still shows the old epoch 8 cycles after it), and a map for each way in which the neighbors of a group of flagged routers can count them in their epoch. Each set's labels are computed by the reference model.
+
+The bench sees the sideband words on every link, so it keeps for each link direction the port's lookahead word as the receiver can have it: the last word with stable labels that the sender put on the link while both ends were up, or a word one round short while the receiver drains that word's epoch. In a flagged set a left-out router has the labels of that word, and the dead-end term reads the last plane's hd bits of the word, while the PN rule runs for the other routers only. The router counts as unsafe in every subnetwork when the port has no such word or got its first one less than 14 cycles before (the link latency and an allowance of four cycles for the receiver's registers, chosen for the bench and not given by the specification), and a word that was replaced in that time is also tried. A left-out router counts as faulty exactly when its last word advertises removal. A set is made for every combination of these choices over the routers left out at once, up to 64 per epoch and cycle, and the monitor prints a line when it leaves combinations out. A next-hop route is accepted when it matches one of them. A re-route at a labeling router is also tried under the epochs that router advertised since its last idle word. The scoreboard checks that every packet arrives exactly once, complete, in flit order and without interleaving, that ordered flows stay in order, and records the channel dependencies used in each epoch and fails the test on a cycle. Every test has a cycle watchdog and a stall watchdog and ends with a drain check. Runs start from random initial state (``+verilator+rand+reset+2``).
 
 Tests
 =====
@@ -115,6 +117,7 @@ test                              purpose
 ``link_flap_burst_3d``, ``_4d``   three or four links of one interior router fall and rise together, four bursts at 50 to 100% load: every router runs the newest epoch within the bound
 ``far_epoch_drain_3d``, ``_4d``   a router drains seven epochs ahead, held by a local head behind a stalled worm, while its neighbors move two epochs past its target: it must run its target and join them
 ``seven_ahead_far_3d``, ``_4d``   a router held seven epochs ahead meets, over a rising z+ link, a router of another part labeling eight past its target, with two heads for that router queued at it: every step of the case is recorded and a missing one fails ``case_steps``
+``flagged_pair_reroute_*``        the drains of the x+ and y+ neighbors S and R of a router N are held while eight ``OVERRIDE`` writes at N make its epoch far for both, and a packet P routed toward N by its x- neighbor W from N's word of two epochs before waits there for credits until N drains with S and R left out as flagged. N re-routes P, which must be delivered with no record, and once the drains are released every router must run the newest epoch within 3,000 cycles. W stays in draining while P holds its output VC unsent, although Heads and epochs counts only heads not yet allocated as old-epoch heads, so the test does not require W to run the seventh epoch. Every step of the case is recorded and a missing one fails ``case_steps``
 ``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
 ``join_two_links_3d``, ``_4d``    the y+ link of a router rises to a router of another part held seven epochs ahead, which reaches the first router's part over one more link only. A packet for the far router waits at the first with y+ its only candidate, 32 flits for the first router's node follow it in its VC, and the worm that holds the far router's drain is released only once their tail has left the x+ neighbor: every step of the case is recorded (``case_steps``), every router runs one epoch within 3,000 cycles of the release, and every packet arrives once (design review G1)
 ``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
