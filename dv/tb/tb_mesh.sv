@@ -4224,6 +4224,310 @@ module tb_mesh;
     steps_check(name);
   endtask
 
+  // FLAGGED PAIR AND A RE-ROUTED HEAD
+
+  // EPOCH shows draining with these epochs
+  function automatic bit draining_at(logic [31:0] value, sr_epoch_t active, sr_epoch_t target);
+    return value[13:12] == 2'd2 && value[3:0] == active && value[7:4] == target && value[11:8] == target;
+  endfunction
+
+  // The drains of N's x+ neighbor S and y+ neighbor R are held while eight
+  // OVERRIDE writes at N take the rest of the mesh to X0 + 8, which is far
+  // for S and R. N leaves both out as flagged and drains with its run held.
+  // P, routed toward N at its x- neighbor W from N's word of X0 + 6, waits
+  // there for credits until then, so N re-routes it from its word of X0 + 8.
+  task automatic test_flagged_pair_reroute(string name);
+    int unsigned   router;
+    int unsigned   east;
+    int unsigned   north;
+    int unsigned   west;
+    int unsigned   dst;
+    int unsigned   east_dst;
+    int unsigned   north_src;
+    int unsigned   north_dst;
+    int unsigned   east_worm;
+    int unsigned   east_head;
+    int unsigned   north_worm;
+    int unsigned   north_head;
+    int unsigned   fills[2];
+    int unsigned   packet;
+    int unsigned   east_vc;
+    int unsigned   north_vc;
+    int unsigned   others[$];
+    int unsigned   around[$];
+    int unsigned   pair[$];
+    int unsigned   nodes[$];
+    int unsigned   sender[$];
+    int unsigned   ends[$];
+    int unsigned   records_from;
+    int            link;
+    logic [31:0]   values[$];
+    logic [31:0]   override_value;
+    sr_epoch_t     base;
+    sr_epoch_t     carried;
+    sr_route_t     route;
+    sr_sb_word_t   word;
+    record_entry_t found[$];
+    longint        start;
+    longint        taken;
+    longint        arrive;
+    longint        record_at;
+    longint        drain_at;
+    longint        freed;
+    longint        took;
+    int            step_east;
+    int            step_north;
+    int            step_six;
+    int            step_waits;
+    int            step_seven;
+    int            step_behind;
+    int            step_drains;
+    int            step_leaves;
+    int            step_arrives;
+
+    router = node_at(1, 1, 1, 1);
+    east = neighbor_of(router, 0);
+    north = neighbor_of(router, 2);
+    west = neighbor_of(router, 1);
+    dst = neighbor_of(east, 2);
+    east_dst = neighbor_of(east, PortZPlus);
+    north_src = neighbor_of(north, 1);
+    north_dst = neighbor_of(north, PortZPlus);
+    for (int n = 0; n < node_count; n++) if (n != int'(east) && n != int'(north)) others.push_back(n);
+    foreach (others[i]) if (others[i] != west) around.push_back(others[i]);
+    pair.push_back(east);
+    pair.push_back(north);
+    nodes.push_back(router);
+    sender.push_back(west);
+    ends.push_back(router);
+    ends.push_back(east);
+    ends.push_back(north);
+
+    step_east = step_add("a worm holds the z+ output VC of S and a local head at S waits for it");
+    step_north = step_add("a worm holds the z+ output VC of R and a local head at R waits for it");
+    step_six = step_add("six OVERRIDE writes: every router but S and R runs X0 + 1 to X0 + 6, S and R run none");
+    step_waits = step_add("W holds no credit for VC0 of class 0 toward N, and P waits at W, taken after N's stable word of X0 + 6 reached W");
+    step_seven = step_add("the seventh write: every router but S, R and W runs X0 + 7 with P still at W, S and R drain X0 + 7 with active X0");
+    step_behind = step_add("the eighth write: S and R set behind in their words of X0 + 7");
+    step_drains = step_add("N drains X0 + 8 with active X0 + 7 and its run held");
+    step_leaves = step_add("P leaves W with epoch X0 + 6 and a route at N whose first candidate is x+");
+    step_arrives = step_add("P reaches N on x- while N drains X0 + 8, its epoch older than N's active");
+
+    // Each local head's only candidate is z+, as the worm's at that router
+    route = env.mesh.route_at(node_coords(east), PortLocal, 1'b0, 1'b1, node_coords(east_dst), 2'd0, NetInc, 1'b0, 1'b0);
+    east_vc = ref_vc(NumDims, route.plane, route.net, sr_port_t'(PortZPlus + 1));
+    if (route.cand_valid != 2'b01 || route.cand_port[0] != sr_port_t'(PortZPlus + 1))
+      steps_fail(name, $sformatf("route at S for %s is %s, not z+ alone", env.node_str(east_dst), route_str(route)));
+    route = env.mesh.route_at(node_coords(north), PortLocal, 1'b0, 1'b1, node_coords(north_dst), 2'd0, NetInc, 1'b0, 1'b0);
+    north_vc = ref_vc(NumDims, route.plane, route.net, sr_port_t'(PortZPlus + 1));
+    if (route.cand_valid != 2'b01 || route.cand_port[0] != sr_port_t'(PortZPlus + 1))
+      steps_fail(name, $sformatf("route at R for %s is %s, not z+ alone", env.node_str(north_dst), route_str(route)));
+
+    fault_start();
+    // Nothing moves on purpose while S and R drain, so the stall watchdog waits longer
+    env.stall_limit = 40000;
+    base = run_epoch[router];
+    records_from = record_log.size();
+    log_words(router, 1);
+    log_words(east, 1);
+    log_words(north, 3);
+    log_words(west, 0);
+    watch_pin(west, 0);
+    watch_pin(west, 2);
+    watch_pin(router, 0);
+    watch_pin(router, 2);
+    $display("%s: N %s, S %s, R %s, W %s, X %s, X0 = %0d", name, env.node_str(router), env.node_str(east),
+             env.node_str(north), env.node_str(west), env.node_str(dst), base);
+
+    // S AND R HELD, SIX WRITES AT N
+
+    hold_drain_at(name, east, router, east_dst, PortZPlus, east_vc, step_east, east_worm, east_head);
+    hold_drain_at(name, north, north_src, north_dst, PortZPlus, north_vc, step_north, north_worm, north_head);
+    override_value = '0;
+    for (int step = 1; step <= 6; step++) begin
+      override_value[PortZMinus] = ~override_value[PortZMinus];
+      apb_push(router, OpWrite, RegOverride, override_value);
+      wait_group(others, base + sr_epoch_t'(step), 6000, "every router but S and R");
+    end
+    read_registers(pair, RegEpoch, values);
+    $display("%s: after six writes S EPOCH %s, R EPOCH %s", name, epoch_str(values[0]), epoch_str(values[1]));
+    if (run_epoch[east] == base && run_epoch[north] == base && values[0][3:0] == base && values[1][3:0] == base &&
+        values[0][7:4] == base + 4'd6 && values[1][7:4] == base + 4'd6)
+      step_reached(step_six, cycle);
+    else steps_fail(name, "S or R runs an epoch or does not target X0 + 6");
+
+    // P AT W
+
+    // Credits from N to W are kept back, so a 17-flit and a 1-flit packet
+    // take VC0 of class 0 to its share limit and P waits allocated for credit
+    link = sr_tb_hold::find($sformatf("tb_mesh.g_node[%0d].g_dim[0].g_link.u_link", west));
+    if (link < 0) steps_fail(name, "no link partner enrolled for the x+ link of W");
+    sr_tb_hold::min_cycles = 0;
+    sr_tb_hold::max_cycles = 0;
+    sr_tb_hold::frozen = 1;
+    sr_tb_hold::to_a = 1;
+    sr_tb_hold::link = link;
+    wait_cycles(2);
+    fills[0] = env.add_packet(west, dst, 1'b0, MaxFlits, 1'b0);
+    fills[1] = env.add_packet(west, dst, 1'b0, 1, 1'b0);
+    start = cycle;
+    while (sent_at(west, 0, fills[1], 1) < 0) begin
+      if (cycle - start > 2000) steps_fail(name, "the fills never leave W on x+");
+      next_cycle();
+    end
+    packet = env.add_packet(west, dst, 1'b0, 2, 1'b0);
+    start = cycle;
+    while (env.packets[packet].state != PacketInNetwork) begin
+      if (cycle - start > 500) steps_fail(name, "W never takes P");
+      next_cycle();
+    end
+    taken = env.packets[packet].injected;
+    wait_cycles(100);
+    void'(word_before(router, 1, taken - Cfg.LinkLatency - 2, word));
+    $display("%s: P = packet %0d taken at W in cycle %0d, N's last word toward W by then epoch %0d count %0d", name,
+             packet, taken, word.epoch, word.stability);
+    if (!(sent_at(west, 0, fills[0], 0) >= 0 && word.epoch == base + 4'd6 &&
+          int'(word.stability) == int'(env.mesh.diameter) && sent_at(west, 0, packet, 0) < 0 &&
+          sent_at(west, 2, packet, 0) < 0))
+      steps_fail(name, "P was not taken at W after N's stable word of X0 + 6, or did not wait there");
+
+    // W's output VC toward N is held by P from then on, as toward in W's words shows
+    void'(word_before(west, 0, cycle, word));
+    $display("%s: W's last word toward N, epoch %0d count %0d toward %0d", name, word.epoch, word.stability,
+             word.toward);
+    if (word.toward) step_reached(step_waits, taken);
+    else steps_fail(name, "W's words toward N show no output VC held, so P was not allocated there");
+
+    // SEVENTH WRITE
+
+    // W is not required to run. It stays in draining for as long as P waits
+    // there allocated and unsent, though such a head is no old-epoch head.
+    override_value[PortZMinus] = ~override_value[PortZMinus];
+    apb_push(router, OpWrite, RegOverride, override_value);
+    wait_group(around, base + 4'd7, 6000, "every router but S, R and W");
+    read_registers(sender, RegEpoch, values);
+    void'(word_before(west, 0, cycle, word));
+    $display("%s: after seven writes W EPOCH %s, toward %0d in its last word toward N", name, epoch_str(values[0]),
+             word.toward);
+    read_registers(pair, RegEpoch, values);
+    $display("%s: after seven writes S EPOCH %s, R EPOCH %s", name, epoch_str(values[0]), epoch_str(values[1]));
+    if (sent_at(west, 0, packet, 0) < 0 && sent_at(west, 2, packet, 0) < 0 && run_epoch[east] == base &&
+        run_epoch[north] == base && draining_at(values[0], base, base + 4'd7) && draining_at(values[1], base, base + 4'd7))
+      step_reached(step_seven, cycle);
+    else steps_fail(name, "S and R do not drain X0 + 7 with active X0, or P left W");
+
+    // EIGHTH WRITE
+
+    override_value[PortZMinus] = ~override_value[PortZMinus];
+    apb_push(router, OpWrite, RegOverride, override_value);
+    start = cycle;
+    drain_at = -1;
+    while (drain_at < 0) begin
+      if (cycle - start > 4000) begin
+        read_registers(nodes, RegEpoch, values);
+        steps_fail(name, $sformatf("N never drains X0 + 8 with active X0 + 7, EPOCH %s", epoch_str(values[0])));
+      end
+      read_registers(nodes, RegEpoch, values);
+      if (draining_at(values[0], base + 4'd7, base + 4'd8)) drain_at = cycle;
+    end
+    wait_cycles(300);
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: N drains X0 + 8 from cycle %0d, EPOCH %s 300 cycles later", name, drain_at, epoch_str(values[0]));
+    if (draining_at(values[0], base + 4'd7, base + 4'd8)) step_reached(step_drains, drain_at);
+    if (first_word(east, 1, start, base + 4'd7, WordBehind, word) >= 0 &&
+        first_word(north, 3, start, base + 4'd7, WordBehind, word) >= 0)
+      step_reached(step_behind, cycle);
+    else steps_fail(name, "S or R never sets behind in its words of X0 + 7");
+
+    // P LEAVES W
+
+    sr_tb_hold::frozen = 0;
+    start = cycle;
+    while (sent_at(west, 0, packet, 0) < 0) begin
+      if (cycle - start > 500) steps_fail(name, "P never leaves W on x+ once credits return");
+      next_cycle();
+    end
+    route = env.packets[packet].route;
+    carried = env.packets[packet].epoch;
+    $display("%s: P leaves W in cycle %0d with epoch %0d, route at N %s", name, sent_at(west, 0, packet, 0), carried,
+             route_str(route));
+    if (carried == base + 4'd6 && route.cand_valid[0] && route.cand_port[0] == sr_port_t'(1))
+      step_reached(step_leaves, sent_at(west, 0, packet, 0));
+    arrive = -1;
+    while (arrive < 0) begin
+      if (cycle - start > 600) steps_fail(name, "P's head never reaches N's x- pins");
+      next_cycle();
+      if (flit_in[router][1].valid && link_up[router][1] && flit_is(flit_in[router][1], packet, 0)) arrive = cycle;
+    end
+    read_registers(nodes, RegEpoch, values);
+    $display("%s: P's head on N's x- pins in cycle %0d, N EPOCH %s", name, arrive, epoch_str(values[0]));
+    if (draining_at(values[0], base + 4'd7, base + 4'd8) && epoch_newer(values[0][3:0], carried))
+      step_reached(step_arrives, arrive);
+    steps_check(name);
+
+    // EXPECTED OUTCOME
+
+    // RECORD_COUNT of N is read in every transfer while P is at N, so a
+    // routing-failure record is seen within two cycles of entering the queue
+    mgmt_poll = 0;
+    record_at = -1;
+    while (record_at < 0 && env.packets[packet].state == PacketInNetwork && env.packets[packet].at_node == router &&
+           cycle < arrive + 400) begin
+      read_registers(nodes, RegRecordCount, values);
+      if (values[0] != 0) record_at = cycle;
+    end
+    mgmt_poll = 1;
+    if (record_at >= 0) begin
+      packet_records_since(router, records_from, found);
+      foreach (found[i]) $display("%s: record at N, %s", name, record_text(found[i]));
+      sr_tb_log::fail($sformatf("[flagged_reroute] %s: P (packet %0d) reached N on x- in cycle %0d and N pushed a record by cycle %0d (%0d cycles later): %s, expected P delivered with no record",
+                                name, packet, arrive, record_at, record_at - arrive,
+                                found.size() != 0 ? record_text(found[0]) : "not read"));
+    end
+    start = cycle;
+    while (env.packets[packet].state != PacketDelivered) begin
+      if (cycle - start > 2000 || env.packets[packet].state != PacketInNetwork)
+        sr_tb_log::fail($sformatf("[flagged_reroute] %s: P (packet %0d) reached N in cycle %0d and is %s at %s after %0d cycles, expected delivered",
+                                  name, packet, arrive, env.packets[packet].state.name(),
+                                  env.node_str(env.packets[packet].at_node), cycle - arrive));
+      wait_cycles(1);
+    end
+    begin
+      pin_flit_t  exit_flit;
+      sr_header_t header;
+      for (int p = 0; p <= 2; p += 2)
+        if (sent_flit(router, p, packet, 0, exit_flit)) begin
+          header = exit_flit.flit.data[HeaderWidth-1:0];
+          $display("%s: P leaves N on port %0d in cycle %0d with epoch %0d", name, p + 1, exit_flit.cycle,
+                   header.epoch);
+        end
+    end
+    $display("%s: P delivered at %s in cycle %0d after %0d hops, %0d cycles after it reached N", name,
+             env.node_str(dst), env.packets[packet].delivered, env.packets[packet].hops,
+             env.packets[packet].delivered - arrive);
+    sr_tb_log::checks++;
+
+    // S AND R RELEASED
+
+    freed = cycle;
+    env.inject_hold[router * 2] = 0;
+    env.inject_hold[north_src * 2] = 0;
+    wait_epoch_bound(name, freed, 3000, took);
+    foreach (fills[i]) wait_delivered(fills[i], 2000);
+    wait_delivered(east_worm, 2000);
+    wait_delivered(east_head, 2000);
+    wait_delivered(north_worm, 2000);
+    wait_delivered(north_head, 2000);
+    epoch_labels_check(name);
+    fault_finish(name, ends);
+    found.delete();
+    for (int i = records_from; i < record_log.size(); i++)
+      if (record_log[i].high[28:26] != RecordEpochChange) found.push_back(record_log[i]);
+    `SR_CHECK(found.size() == 0, $sformatf("%s: %0d packet records, the first at router %s: %s", name, found.size(),
+                                          found.size() != 0 ? env.node_str(found[0].node) : "",
+                                          found.size() != 0 ? record_text(found[0]) : ""));
+  endtask
+
   // JOIN OVER TWO LINKS
 
   // Every listed router runs epoch for 200 cycles in a row, or the case was not built
@@ -4548,308 +4852,6 @@ module tb_mesh;
     epoch_labels_check(name);
     fault_finish(name, nodes);
     steps_check(name);
-  // FLAGGED PAIR AND A RE-ROUTED HEAD
-
-  // EPOCH shows draining with these epochs
-  function automatic bit draining_at(logic [31:0] value, sr_epoch_t active, sr_epoch_t target);
-    return value[13:12] == 2'd2 && value[3:0] == active && value[7:4] == target && value[11:8] == target;
-  endfunction
-
-  // The drains of N's x+ neighbor S and y+ neighbor R are held while eight
-  // OVERRIDE writes at N take the rest of the mesh to X0 + 8, which is far
-  // for S and R. N leaves both out as flagged and drains with its run held.
-  // P, routed toward N at its x- neighbor W from N's word of X0 + 6, waits
-  // there for credits until then, so N re-routes it from its word of X0 + 8.
-  task automatic test_flagged_pair_reroute(string name);
-    int unsigned   router;
-    int unsigned   east;
-    int unsigned   north;
-    int unsigned   west;
-    int unsigned   dst;
-    int unsigned   east_dst;
-    int unsigned   north_src;
-    int unsigned   north_dst;
-    int unsigned   east_worm;
-    int unsigned   east_head;
-    int unsigned   north_worm;
-    int unsigned   north_head;
-    int unsigned   fills[2];
-    int unsigned   packet;
-    int unsigned   east_vc;
-    int unsigned   north_vc;
-    int unsigned   others[$];
-    int unsigned   around[$];
-    int unsigned   pair[$];
-    int unsigned   nodes[$];
-    int unsigned   sender[$];
-    int unsigned   ends[$];
-    int unsigned   records_from;
-    int            link;
-    logic [31:0]   values[$];
-    logic [31:0]   override_value;
-    sr_epoch_t     base;
-    sr_epoch_t     carried;
-    sr_route_t     route;
-    sr_sb_word_t   word;
-    record_entry_t found[$];
-    longint        start;
-    longint        taken;
-    longint        arrive;
-    longint        record_at;
-    longint        drain_at;
-    longint        freed;
-    longint        took;
-    int            step_east;
-    int            step_north;
-    int            step_six;
-    int            step_waits;
-    int            step_seven;
-    int            step_behind;
-    int            step_drains;
-    int            step_leaves;
-    int            step_arrives;
-
-    router = node_at(1, 1, 1, 1);
-    east = neighbor_of(router, 0);
-    north = neighbor_of(router, 2);
-    west = neighbor_of(router, 1);
-    dst = neighbor_of(east, 2);
-    east_dst = neighbor_of(east, PortZPlus);
-    north_src = neighbor_of(north, 1);
-    north_dst = neighbor_of(north, PortZPlus);
-    for (int n = 0; n < node_count; n++) if (n != int'(east) && n != int'(north)) others.push_back(n);
-    foreach (others[i]) if (others[i] != west) around.push_back(others[i]);
-    pair.push_back(east);
-    pair.push_back(north);
-    nodes.push_back(router);
-    sender.push_back(west);
-    ends.push_back(router);
-    ends.push_back(east);
-    ends.push_back(north);
-
-    step_east = step_add("a worm holds the z+ output VC of S and a local head at S waits for it");
-    step_north = step_add("a worm holds the z+ output VC of R and a local head at R waits for it");
-    step_six = step_add("six OVERRIDE writes: every router but S and R runs X0 + 1 to X0 + 6, S and R run none");
-    step_waits = step_add("W holds no credit for VC0 of class 0 toward N, and P waits at W, taken after N's stable word of X0 + 6 reached W");
-    step_seven = step_add("the seventh write: every router but S, R and W runs X0 + 7 with P still at W, S and R drain X0 + 7 with active X0");
-    step_behind = step_add("the eighth write: S and R set behind in their words of X0 + 7");
-    step_drains = step_add("N drains X0 + 8 with active X0 + 7 and its run held");
-    step_leaves = step_add("P leaves W with epoch X0 + 6 and a route at N whose first candidate is x+");
-    step_arrives = step_add("P reaches N on x- while N drains X0 + 8, its epoch older than N's active");
-
-    // Each local head's only candidate is z+, as the worm's at that router
-    route = env.mesh.route_at(node_coords(east), PortLocal, 1'b0, 1'b1, node_coords(east_dst), 2'd0, NetInc, 1'b0, 1'b0);
-    east_vc = ref_vc(NumDims, route.plane, route.net, sr_port_t'(PortZPlus + 1));
-    if (route.cand_valid != 2'b01 || route.cand_port[0] != sr_port_t'(PortZPlus + 1))
-      steps_fail(name, $sformatf("route at S for %s is %s, not z+ alone", env.node_str(east_dst), route_str(route)));
-    route = env.mesh.route_at(node_coords(north), PortLocal, 1'b0, 1'b1, node_coords(north_dst), 2'd0, NetInc, 1'b0, 1'b0);
-    north_vc = ref_vc(NumDims, route.plane, route.net, sr_port_t'(PortZPlus + 1));
-    if (route.cand_valid != 2'b01 || route.cand_port[0] != sr_port_t'(PortZPlus + 1))
-      steps_fail(name, $sformatf("route at R for %s is %s, not z+ alone", env.node_str(north_dst), route_str(route)));
-
-    fault_start();
-    // Nothing moves on purpose while S and R drain, so the stall watchdog waits longer
-    env.stall_limit = 40000;
-    base = run_epoch[router];
-    records_from = record_log.size();
-    log_words(router, 1);
-    log_words(east, 1);
-    log_words(north, 3);
-    log_words(west, 0);
-    watch_pin(west, 0);
-    watch_pin(west, 2);
-    watch_pin(router, 0);
-    watch_pin(router, 2);
-    $display("%s: N %s, S %s, R %s, W %s, X %s, X0 = %0d", name, env.node_str(router), env.node_str(east),
-             env.node_str(north), env.node_str(west), env.node_str(dst), base);
-
-    // S AND R HELD, SIX WRITES AT N
-
-    hold_drain_at(name, east, router, east_dst, PortZPlus, east_vc, step_east, east_worm, east_head);
-    hold_drain_at(name, north, north_src, north_dst, PortZPlus, north_vc, step_north, north_worm, north_head);
-    override_value = '0;
-    for (int step = 1; step <= 6; step++) begin
-      override_value[PortZMinus] = ~override_value[PortZMinus];
-      apb_push(router, OpWrite, RegOverride, override_value);
-      wait_group(others, base + sr_epoch_t'(step), 6000, "every router but S and R");
-    end
-    read_registers(pair, RegEpoch, values);
-    $display("%s: after six writes S EPOCH %s, R EPOCH %s", name, epoch_str(values[0]), epoch_str(values[1]));
-    if (run_epoch[east] == base && run_epoch[north] == base && values[0][3:0] == base && values[1][3:0] == base &&
-        values[0][7:4] == base + 4'd6 && values[1][7:4] == base + 4'd6)
-      step_reached(step_six, cycle);
-    else steps_fail(name, "S or R runs an epoch or does not target X0 + 6");
-
-    // P AT W
-
-    // Credits from N to W are kept back, so a 17-flit and a 1-flit packet
-    // take VC0 of class 0 to its share limit and P waits allocated for credit
-    link = sr_tb_hold::find($sformatf("tb_mesh.g_node[%0d].g_dim[0].g_link.u_link", west));
-    if (link < 0) steps_fail(name, "no link partner enrolled for the x+ link of W");
-    sr_tb_hold::min_cycles = 0;
-    sr_tb_hold::max_cycles = 0;
-    sr_tb_hold::frozen = 1;
-    sr_tb_hold::to_a = 1;
-    sr_tb_hold::link = link;
-    wait_cycles(2);
-    fills[0] = env.add_packet(west, dst, 1'b0, MaxFlits, 1'b0);
-    fills[1] = env.add_packet(west, dst, 1'b0, 1, 1'b0);
-    start = cycle;
-    while (sent_at(west, 0, fills[1], 1) < 0) begin
-      if (cycle - start > 2000) steps_fail(name, "the fills never leave W on x+");
-      next_cycle();
-    end
-    packet = env.add_packet(west, dst, 1'b0, 2, 1'b0);
-    start = cycle;
-    while (env.packets[packet].state != PacketInNetwork) begin
-      if (cycle - start > 500) steps_fail(name, "W never takes P");
-      next_cycle();
-    end
-    taken = env.packets[packet].injected;
-    wait_cycles(100);
-    void'(word_before(router, 1, taken - Cfg.LinkLatency - 2, word));
-    $display("%s: P = packet %0d taken at W in cycle %0d, N's last word toward W by then epoch %0d count %0d", name,
-             packet, taken, word.epoch, word.stability);
-    if (!(sent_at(west, 0, fills[0], 0) >= 0 && word.epoch == base + 4'd6 &&
-          int'(word.stability) == int'(env.mesh.diameter) && sent_at(west, 0, packet, 0) < 0 &&
-          sent_at(west, 2, packet, 0) < 0))
-      steps_fail(name, "P was not taken at W after N's stable word of X0 + 6, or did not wait there");
-
-    // W's output VC toward N is held by P from then on, as toward in W's words shows
-    void'(word_before(west, 0, cycle, word));
-    $display("%s: W's last word toward N, epoch %0d count %0d toward %0d", name, word.epoch, word.stability,
-             word.toward);
-    if (word.toward) step_reached(step_waits, taken);
-    else steps_fail(name, "W's words toward N show no output VC held, so P was not allocated there");
-
-    // SEVENTH WRITE
-
-    // W is not required to run. It stays in draining for as long as P waits
-    // there allocated and unsent, though such a head is no old-epoch head.
-    override_value[PortZMinus] = ~override_value[PortZMinus];
-    apb_push(router, OpWrite, RegOverride, override_value);
-    wait_group(around, base + 4'd7, 6000, "every router but S, R and W");
-    read_registers(sender, RegEpoch, values);
-    void'(word_before(west, 0, cycle, word));
-    $display("%s: after seven writes W EPOCH %s, toward %0d in its last word toward N", name, epoch_str(values[0]),
-             word.toward);
-    read_registers(pair, RegEpoch, values);
-    $display("%s: after seven writes S EPOCH %s, R EPOCH %s", name, epoch_str(values[0]), epoch_str(values[1]));
-    if (sent_at(west, 0, packet, 0) < 0 && sent_at(west, 2, packet, 0) < 0 && run_epoch[east] == base &&
-        run_epoch[north] == base && draining_at(values[0], base, base + 4'd7) && draining_at(values[1], base, base + 4'd7))
-      step_reached(step_seven, cycle);
-    else steps_fail(name, "S and R do not drain X0 + 7 with active X0, or P left W");
-
-    // EIGHTH WRITE
-
-    override_value[PortZMinus] = ~override_value[PortZMinus];
-    apb_push(router, OpWrite, RegOverride, override_value);
-    start = cycle;
-    drain_at = -1;
-    while (drain_at < 0) begin
-      if (cycle - start > 4000) begin
-        read_registers(nodes, RegEpoch, values);
-        steps_fail(name, $sformatf("N never drains X0 + 8 with active X0 + 7, EPOCH %s", epoch_str(values[0])));
-      end
-      read_registers(nodes, RegEpoch, values);
-      if (draining_at(values[0], base + 4'd7, base + 4'd8)) drain_at = cycle;
-    end
-    wait_cycles(300);
-    read_registers(nodes, RegEpoch, values);
-    $display("%s: N drains X0 + 8 from cycle %0d, EPOCH %s 300 cycles later", name, drain_at, epoch_str(values[0]));
-    if (draining_at(values[0], base + 4'd7, base + 4'd8)) step_reached(step_drains, drain_at);
-    if (first_word(east, 1, start, base + 4'd7, WordBehind, word) >= 0 &&
-        first_word(north, 3, start, base + 4'd7, WordBehind, word) >= 0)
-      step_reached(step_behind, cycle);
-    else steps_fail(name, "S or R never sets behind in its words of X0 + 7");
-
-    // P LEAVES W
-
-    sr_tb_hold::frozen = 0;
-    start = cycle;
-    while (sent_at(west, 0, packet, 0) < 0) begin
-      if (cycle - start > 500) steps_fail(name, "P never leaves W on x+ once credits return");
-      next_cycle();
-    end
-    route = env.packets[packet].route;
-    carried = env.packets[packet].epoch;
-    $display("%s: P leaves W in cycle %0d with epoch %0d, route at N %s", name, sent_at(west, 0, packet, 0), carried,
-             route_str(route));
-    if (carried == base + 4'd6 && route.cand_valid[0] && route.cand_port[0] == sr_port_t'(1))
-      step_reached(step_leaves, sent_at(west, 0, packet, 0));
-    arrive = -1;
-    while (arrive < 0) begin
-      if (cycle - start > 600) steps_fail(name, "P's head never reaches N's x- pins");
-      next_cycle();
-      if (flit_in[router][1].valid && link_up[router][1] && flit_is(flit_in[router][1], packet, 0)) arrive = cycle;
-    end
-    read_registers(nodes, RegEpoch, values);
-    $display("%s: P's head on N's x- pins in cycle %0d, N EPOCH %s", name, arrive, epoch_str(values[0]));
-    if (draining_at(values[0], base + 4'd7, base + 4'd8) && epoch_newer(values[0][3:0], carried))
-      step_reached(step_arrives, arrive);
-    steps_check(name);
-
-    // EXPECTED OUTCOME
-
-    // RECORD_COUNT of N is read in every transfer while P is at N, so a
-    // routing-failure record is seen within two cycles of entering the queue
-    mgmt_poll = 0;
-    record_at = -1;
-    while (record_at < 0 && env.packets[packet].state == PacketInNetwork && env.packets[packet].at_node == router &&
-           cycle < arrive + 400) begin
-      read_registers(nodes, RegRecordCount, values);
-      if (values[0] != 0) record_at = cycle;
-    end
-    mgmt_poll = 1;
-    if (record_at >= 0) begin
-      packet_records_since(router, records_from, found);
-      foreach (found[i]) $display("%s: record at N, %s", name, record_text(found[i]));
-      sr_tb_log::fail($sformatf("[flagged_reroute] %s: P (packet %0d) reached N on x- in cycle %0d and N pushed a record by cycle %0d (%0d cycles later): %s, expected P delivered with no record",
-                                name, packet, arrive, record_at, record_at - arrive,
-                                found.size() != 0 ? record_text(found[0]) : "not read"));
-    end
-    start = cycle;
-    while (env.packets[packet].state != PacketDelivered) begin
-      if (cycle - start > 2000 || env.packets[packet].state != PacketInNetwork)
-        sr_tb_log::fail($sformatf("[flagged_reroute] %s: P (packet %0d) reached N in cycle %0d and is %s at %s after %0d cycles, expected delivered",
-                                  name, packet, arrive, env.packets[packet].state.name(),
-                                  env.node_str(env.packets[packet].at_node), cycle - arrive));
-      wait_cycles(1);
-    end
-    begin
-      pin_flit_t  exit_flit;
-      sr_header_t header;
-      for (int p = 0; p <= 2; p += 2)
-        if (sent_flit(router, p, packet, 0, exit_flit)) begin
-          header = exit_flit.flit.data[HeaderWidth-1:0];
-          $display("%s: P leaves N on port %0d in cycle %0d with epoch %0d", name, p + 1, exit_flit.cycle,
-                   header.epoch);
-        end
-    end
-    $display("%s: P delivered at %s in cycle %0d after %0d hops, %0d cycles after it reached N", name,
-             env.node_str(dst), env.packets[packet].delivered, env.packets[packet].hops,
-             env.packets[packet].delivered - arrive);
-    sr_tb_log::checks++;
-
-    // S AND R RELEASED
-
-    freed = cycle;
-    env.inject_hold[router * 2] = 0;
-    env.inject_hold[north_src * 2] = 0;
-    wait_epoch_bound(name, freed, 3000, took);
-    foreach (fills[i]) wait_delivered(fills[i], 2000);
-    wait_delivered(east_worm, 2000);
-    wait_delivered(east_head, 2000);
-    wait_delivered(north_worm, 2000);
-    wait_delivered(north_head, 2000);
-    epoch_labels_check(name);
-    fault_finish(name, ends);
-    found.delete();
-    for (int i = records_from; i < record_log.size(); i++)
-      if (record_log[i].high[28:26] != RecordEpochChange) found.push_back(record_log[i]);
-    `SR_CHECK(found.size() == 0, $sformatf("%s: %0d packet records, the first at router %s: %s", name, found.size(),
-                                          found.size() != 0 ? env.node_str(found[0].node) : "",
-                                          found.size() != 0 ? record_text(found[0]) : ""));
   endtask
 
   // MAIN
@@ -4927,8 +4929,8 @@ module tb_mesh;
       "far_epoch_drain":    test_far_epoch_drain(test_name);
       "seven_ahead_far":    test_seven_ahead_far(test_name);
       "removal_flagged":    test_removal_flagged(test_name);
-      "join_two_links":     test_join_two_links(test_name);
       "flagged_pair_reroute": test_flagged_pair_reroute(test_name);
+      "join_two_links":     test_join_two_links(test_name);
       default:             sr_tb_log::fail($sformatf("unknown scenario %s", scenario));
     endcase
 
