@@ -22,9 +22,12 @@ module tb_label_mesh
   localparam longint RunBound = 3000;  // requirement: new epoch run within 3,000 cycles of a link change
   // The specification gives no latency from a received word to its use as a lookahead word, so
   // the bench allows this many cycles after the cycle the word is judged in
-  localparam int FarTakeCycles = 3;
+  localparam int TakeCycles = 3;
   // Cycles after the removed node last counted as safe in which the router's words may still show it
   localparam int CountedCycles = 4;
+  // Cycles a draining router's inputs must hold still before its own word is compared with them
+  localparam int SettleCycles = 8;
+  localparam int HeardCycles = 16;
   localparam int unsigned Sizes[MaxDims] = '{SizeX, SizeY, SizeZ, SizeW};
 
   function automatic sr_coords_t node_coords(int unsigned id);
@@ -155,24 +158,23 @@ module tb_label_mesh
     assign active_label[n] = own_label;
   end
 
-  // A neighbor left out of the rounds, far or flagged, counts as faulty at that router when its
-  // last word advertises removal, whatever that word's epoch. The labels of a left-out neighbor
-  // that advertises no removal (safe when far, unsafe when flagged) are not modeled, so only
-  // ports whose last word advertises removal are marked.
-  class sr_left_out_map extends sr_ref_label_map;
-    bit left_out[];      // node * MaxNetPorts + port - 1
+  // A neighbor with no word of the target epoch kept from it counts as faulty at that router when
+  // its last word advertises removal, whatever that word's epoch. Ports with a kept word of the
+  // target keep the rule of the plain map.
+  class sr_last_word_map extends sr_ref_label_map;
+    bit uncounted[];     // node * MaxNetPorts + port - 1, no word of the target kept
     bit last_removal[];  // removal flag of the last word received there
 
     function new(int unsigned num_dims, sr_coords_t extent);
       super.new(num_dims, extent);
-      left_out = new[num_nodes * MaxNetPorts];
+      uncounted = new[num_nodes * MaxNetPorts];
       last_removal = new[num_nodes * MaxNetPorts];
     endfunction
 
     virtual function bit neighbor_faulty(int unsigned id, sr_port_t port, int unsigned far_id);
       int unsigned index;
       index = id * MaxNetPorts + port - 1;
-      if (left_out[index]) return !end_up(id, port) || named[index] || last_removal[index];
+      if (uncounted[index]) return !end_up(id, port) || named[index] || last_removal[index];
       return super.neighbor_faulty(id, port, far_id);
     endfunction
   endclass
@@ -231,6 +233,16 @@ module tb_label_mesh
       logic [MaxNetPorts-1:0] named;
       logic                   removal;
     } view_t;
+
+    // What a router outside idle counts each neighbor with: faulty, or the labels and masks of a
+    // word. Uncounted ports have no word of the target kept and are either flagged or removed.
+    typedef struct packed {
+      logic [MaxNetPorts-1:0]                      faulty;
+      logic [MaxNetPorts-1:0]                      flagged;
+      logic [MaxNetPorts-1:0]                      uncounted;
+      logic [MaxNetPorts-1:0][MaxSubnets-1:0][1:0] label;
+      logic [MaxNetPorts-1:0][MaxSubnets-1:0][3:0] usable;
+    } counted_t;
 
     sr_ref_label_map map;       // fault map as every end sees it now
     view_t           view_now  [NumNodes];
@@ -314,19 +326,38 @@ module tb_label_mesh
 
     bit          merging;        // two parts of the mesh are joining, claims are not kept
     sr_sb_word_t look_prev[NumNodes][NumNetPorts];  // lookahead word in the last cycle
-    sr_sb_word_t far_wait_word[NumNodes][NumNetPorts];   // stable far word received on a port out of use
-    longint      far_wait_at[NumNodes][NumNetPorts];
-    sr_epoch_state_t far_wait_state[NumNodes][NumNetPorts];
-    longint      far_taken_at[NumNodes][NumNetPorts];    // last cycle such a word came into use
+
+    // Words received since this end rose: every word of the last HeardCycles cycles, and
+    // before that the last one of each epoch and the last stable one
+    typedef struct {
+      sr_sb_word_t word;
+      longint      at;
+    } heard_t;
+    heard_t      heard_q[NumNodes][NumNetPorts][$];
+
+    // Last stable word received on a port, which must become its lookahead word
+    sr_sb_word_t stable_wait_word[NumNodes][NumNetPorts];
+    longint      stable_wait_at[NumNodes][NumNetPorts];
+    sr_epoch_state_t stable_wait_state[NumNodes][NumNetPorts];
+    bit          stable_wait_unused[NumNodes][NumNetPorts];  // port out of use when it arrived
+    logic [15:0] stable_wait_routes[NumNodes][NumNetPorts];  // route epochs since it arrived
+    sr_sb_word_t look_taken[NumNodes][NumNetPorts][$];  // lookahead words since this end rose
+    int unsigned older_taken;
+    longint      far_taken_at[NumNodes][NumNetPorts];    // last cycle a stable far word brought the port into use
     sr_epoch_state_t far_taken_state[NumNodes][NumNetPorts];
     int unsigned far_taken_labeling;
     int unsigned far_taken_draining;
     int unsigned restart_node;   // router whose target is seven ahead
     int unsigned restart_watch;  // its neighbor, draining meanwhile
+    bit          drain_held[NumNodes];  // drain bit set outside idle until the bench clears this
+    counted_t    counted_prev[NumNodes];
+    bit          counted_known[NumNodes];
+    longint      counted_since[NumNodes];  // cycle the counted view last changed
+    int unsigned uncounted_checks;
     bit          removed_watch;  // words of removed_router must never show removed_port's neighbor
     int unsigned removed_router;
     int unsigned removed_port;
-    longint      removed_counted_at;  // last cycle the node counted as safe and not removed there
+    longint      removed_counted_at;  // last cycle it was counted in the rounds with no word of the target kept
     sr_sb_word_t removed_look[NumNetPorts];  // neighbors' lookahead words of removed_router
     bit          removed_look_up[NumNetPorts];
     string       removed_look_name[NumNetPorts];
@@ -352,6 +383,20 @@ module tb_label_mesh
       text = "";
       for (int s = 0; s < int'(NumSubnets); s++) text = {text, $sformatf("%0d", labels[s])};
       return text;
+    endfunction
+
+    function string usable_text(sr_sb_word_t w);
+      string text;
+      text = "";
+      for (int s = 0; s < int'(NumSubnets); s++) text = {text, s == 0 ? "" : "_", $sformatf("%b", w.usable[s])};
+      return text;
+    endfunction
+
+    function logic [MaxSubnets-1:0][1:0] all_faulty();
+      logic [MaxSubnets-1:0][1:0] labels;
+      labels = '0;
+      for (int s = 0; s < int'(NumSubnets); s++) labels[s] = LabelFaulty;
+      return labels;
     endfunction
 
     function bit has_port(int unsigned id, int unsigned port);
@@ -388,12 +433,9 @@ module tb_label_mesh
     // A removing router is not named faulty by its own rule, so either its rule
     // labels or faulty everywhere is taken for it
     function bit labels_match(sr_ref_label_map m, int unsigned id, logic [MaxSubnets-1:0][1:0] seen);
-      logic [MaxSubnets-1:0][1:0] all_faulty;
       if (used_labels_equal(seen, model_labels(m, id))) return 1;
       if (!m.removal[id]) return 0;
-      all_faulty = '0;
-      for (int s = 0; s < int'(NumSubnets); s++) all_faulty[s] = LabelFaulty;
-      return used_labels_equal(seen, all_faulty);
+      return used_labels_equal(seen, all_faulty());
     endfunction
 
     function view_t view_of(int unsigned id);
@@ -467,6 +509,82 @@ module tb_label_mesh
       return 0;
     endfunction
 
+    // RECEIVED WORDS
+
+    function bit shows_stable(sr_sb_word_t w);
+      return int'(w.stability) == int'(diameter_value);
+    endfunction
+
+    // An old entry goes once a later old entry of its epoch, and for a stable one a later old
+    // stable entry, answers every question it answered
+    function void hear(int unsigned n, int unsigned p, sr_sb_word_t w);
+      heard_t entry;
+      heard_t keep[$];
+      longint old_at;
+      entry.word = w;
+      entry.at = cycle;
+      heard_q[n][p-1].push_back(entry);
+      old_at = cycle - HeardCycles;
+      foreach (heard_q[n][p-1][i]) begin
+        heard_t h;
+        bit     later_epoch;
+        bit     later_stable;
+        h = heard_q[n][p-1][i];
+        later_epoch = 0;
+        later_stable = 0;
+        if (h.at < old_at)
+          for (int j = i + 1; j < heard_q[n][p-1].size(); j++) begin
+            if (heard_q[n][p-1][j].at >= old_at) break;
+            if (heard_q[n][p-1][j].word.epoch == h.word.epoch) later_epoch = 1;
+            if (shows_stable(heard_q[n][p-1][j].word)) later_stable = 1;
+          end
+        if (!(later_epoch && (later_stable || !shows_stable(h.word)))) keep.push_back(h);
+      end
+      heard_q[n][p-1] = keep;
+    endfunction
+
+    // Last word received on the port since this end rose, up to a cycle, of an epoch unless
+    // the epoch is negative, and stable when asked
+    function bit last_heard(int unsigned n, int unsigned p, longint upto, int epoch, bit stable_only,
+                            output sr_sb_word_t w);
+      w = '0;
+      for (int i = heard_q[n][p-1].size() - 1; i >= 0; i--) begin
+        heard_t h;
+        h = heard_q[n][p-1][i];
+        if (h.at > upto) continue;
+        if (epoch >= 0 && int'(h.word.epoch) != epoch) continue;
+        if (stable_only && !shows_stable(h.word)) continue;
+        w = h.word;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function string last_stable_text(int unsigned n, int unsigned p);
+      sr_sb_word_t w;
+      if (!last_heard(n, p, cycle - 1, -1, 1, w)) return "none";
+      return word_text(w);
+    endfunction
+
+    // The kept word of the route epoch when it qualifies, or the last word received since the
+    // link came up that showed stable labels or was the lookahead word before, as of a cycle of
+    // the take window. A word kept with the diameter minus one while draining qualifies.
+    function bit lookahead_allowed(int unsigned n, int unsigned p, sr_sb_word_t look, sr_epoch_state_t now,
+                                   sr_epoch_state_t was);
+      bit draining;
+      bit final_count;
+      draining = now.phase == EpochDraining || was.phase == EpochDraining;
+      final_count = shows_stable(look) || (draining && int'(look.stability) + 1 == int'(diameter_value));
+      foreach (look_taken[n][p-1][i]) if (look_taken[n][p-1][i] == look) return 1;
+      for (longint c = cycle - 1 - TakeCycles; c <= cycle - 1; c++) begin
+        sr_sb_word_t w;
+        if (last_heard(n, p, c, -1, 1, w) && w == look) return 1;
+        if (!final_count || (look.epoch != now.route && look.epoch != was.route)) continue;
+        if (last_heard(n, p, c, int'(look.epoch), 0, w) && w == look) return 1;
+      end
+      return 0;
+    endfunction
+
     // EVENTS
 
     function void schedule(longint at, event_kind_e kind, int unsigned node, int unsigned port,
@@ -534,6 +652,8 @@ module tb_label_mesh
         link_fall[m][q-1] = cycle;
         rx_fresh[n][p-1] = 0;
         rx_epochs[n][p-1] = '0;
+        heard_q[n][p-1].delete();
+        look_taken[n][p-1].delete();
       end else begin
         // Nothing sent before the link went down arrives after it is back
         foreach (wire_q[n][p-1][i]) if (wire_q[n][p-1][i].sent < link_fall[n][p-1]) wire_q[n][p-1][i].lost = 1;
@@ -541,6 +661,8 @@ module tb_label_mesh
         end_rise[n][p-1] = cycle;
         rx_fresh[n][p-1] = 0;
         rx_epochs[n][p-1] = '0;
+        heard_q[n][p-1].delete();
+        look_taken[n][p-1].delete();
       end
     endfunction
 
@@ -633,6 +755,7 @@ module tb_label_mesh
               rx_fresh[n][p-1] = 1;
               rx_epochs[n][p-1][w.word.epoch] = 1'b1;
               rx_at[n][p-1] = cycle;
+              hear(n, p, w.word);
             end
           end
           sb_in[n][p-1] = in_word;
@@ -653,6 +776,7 @@ module tb_label_mesh
           $display("%s: %s holds a drain bit from cycle %0d to %0d", test_name, node_text(n), cycle, drain_until[n]);
         end
         if (drain_until[n] >= cycle) drain[n][1 + (n % NumNetPorts)][n % NumVcs] = 1'b1;
+        if (drain_held[n] && epoch_state[n].phase != EpochIdle) drain[n][1 + (n % NumNetPorts)][n % NumVcs] = 1'b1;
 
         // An old head queued behind a head whose only candidate is the held port
         if (port_hold[n] > 0) begin
@@ -888,20 +1012,22 @@ module tb_label_mesh
                              kept_word[n][p-1].stability, word_text(kept_word[n][p-1])));
       end
 
-      // A new lookahead word is far or not older than the route epoch it is taken under
+      // A new lookahead word is the kept word of the route epoch, or the last stable word
       for (int unsigned p = 1; p <= NumNetPorts; p++) begin
         sr_sb_word_t look;
         look = kept_word[n][p-1];
-        if (port_up[n][p] && look != look_prev[n][p-1])
-          check_soft(far_word(look.epoch, now) || far_word(look.epoch, was) || look.epoch == now.route ||
-                     ref_epoch_newer(look.epoch, now.route) || look.epoch == was.route || ref_epoch_newer(look.epoch, was.route),
-                     "lookahead older than route",
-                     $sformatf("%s: port %0d took a lookahead word of epoch %0d while routing epoch %0d (active %0d target %0d)",
-                               node_text(n), p, look.epoch, now.route, now.active, now.target));
+        if (port_up[n][p] && look != look_prev[n][p-1]) begin
+          check(lookahead_allowed(n, p, look, now, was),
+                $sformatf("[lookahead_rule] %s: port %0d took %s, neither the kept word of route epoch %0d nor the last stable word received (%s), active %0d target %0d",
+                          node_text(n), p, word_text(look), now.route, last_stable_text(n, p), now.active, now.target));
+          look_taken[n][p-1].push_back(look);
+          if (look_taken[n][p-1].size() > 8) void'(look_taken[n][p-1].pop_front());
+        end
         look_prev[n][p-1] = look;
       end
 
-      check_far_lookahead(n);
+      check_stable_lookahead(n);
+      check_uncounted(n);
 
       check_words(n);
       check_removal(n);
@@ -932,69 +1058,218 @@ module tb_label_mesh
       end
     endtask
 
-    // A stable far word received in labeling or draining on a port out of use must bring the
-    // port into use as its lookahead word
-    task check_far_lookahead(int unsigned n);
+    // A stable word received on a port must be its lookahead word by the end of the take window,
+    // unless the kept word of a route epoch comes first. Words received before the router has an
+    // epoch are not followed.
+    task check_stable_lookahead(int unsigned n);
       sr_epoch_state_t now;
+      bit has_epoch;
       now = epoch_state[n];
+      has_epoch = ran[n] || labeling_seen[n];
       for (int unsigned p = 1; p <= NumNetPorts; p++) begin
         sr_sb_word_t look;
         if (!has_port(n, p)) continue;
         if (!end_up[n][p-1]) begin
-          far_wait_at[n][p-1] = -1;
+          stable_wait_at[n][p-1] = -1;
           continue;
         end
         look = kept_word[n][p-1];
 
         // Word waiting since an earlier cycle
-        if (far_wait_at[n][p-1] >= 0) begin
+        if (stable_wait_at[n][p-1] >= 0) begin
           sr_sb_word_t w;
-          w = far_wait_word[n][p-1];
+          w = stable_wait_word[n][p-1];
+          stable_wait_routes[n][p-1][now.route] = 1'b1;
           if (port_up[n][p] && look == w) begin
-            string phase;
-            phase = far_wait_state[n][p-1].phase == EpochLabeling ? "labeling" : "draining";
-            if (far_wait_state[n][p-1].phase == EpochLabeling) far_taken_labeling++;
-            else far_taken_draining++;
-            far_taken_at[n][p-1] = cycle;
-            far_taken_state[n][p-1] = far_wait_state[n][p-1];
-            $display("%s: %s port %0d in use at cycle %0d with the stable far word of epoch %0d received at cycle %0d %s",
-                     test_name, node_text(n), p, cycle, w.epoch, far_wait_at[n][p-1],
-                     $sformatf("while %s (active %0d target %0d)", phase, far_wait_state[n][p-1].active,
-                               far_wait_state[n][p-1].target));
-            far_wait_at[n][p-1] = -1;
-          end else if (port_up[n][p] && look.epoch == now.route) begin
-            // The kept word of the route epoch comes first
-            far_wait_at[n][p-1] = -1;
-          end else if (port_up[n][p]) begin
-            check_soft(0, "far lookahead", $sformatf("%s: port %0d came into use with %s, not the stable far word %s received at cycle %0d",
-                                                     node_text(n), p, word_text(look), word_text(w), far_wait_at[n][p-1]));
-            far_wait_at[n][p-1] = -1;
-          end else if (far_wait_at[n][p-1] == cycle - 1 && (now.phase == EpochIdle || !far_word(w.epoch, now))) begin
-            // Far in the cycle of arrival only, so the cycle it is judged in is not known
-            far_wait_at[n][p-1] = -1;
-          end else if (cycle - far_wait_at[n][p-1] > 1 + FarTakeCycles) begin
-            check_soft(0, "far lookahead",
-                       $sformatf("%s: port %0d not in use %0d cycles after the stable far word %s arrived %s", node_text(n), p,
-                                 cycle - far_wait_at[n][p-1], word_text(w),
-                                 $sformatf("while routing epoch %0d (active %0d target %0d)", far_wait_state[n][p-1].route,
-                                           far_wait_state[n][p-1].active, far_wait_state[n][p-1].target)));
-            far_wait_at[n][p-1] = -1;
+            if (stable_wait_unused[n][p-1]) note_taken(n, p);
+            stable_wait_at[n][p-1] = -1;
+          end else if (cycle - stable_wait_at[n][p-1] > 1 + TakeCycles) begin
+            check(port_up[n][p] && stable_wait_routes[n][p-1][look.epoch],
+                  $sformatf("[lookahead_rule] %s: port %0d %s %0d cycles after the stable word %s arrived while routing epoch %0d (active %0d target %0d)",
+                            node_text(n), p, port_up[n][p] ? {"has lookahead word ", word_text(look)} : "not in use",
+                            cycle - stable_wait_at[n][p-1], word_text(w), stable_wait_state[n][p-1].route,
+                            stable_wait_state[n][p-1].active, stable_wait_state[n][p-1].target));
+            stable_wait_at[n][p-1] = -1;
           end
         end
 
         // Word received in this cycle
-        if (sb_in[n][p-1].valid && int'(sb_in[n][p-1].word.stability) == int'(diameter_value)) begin
+        if (has_epoch && sb_in[n][p-1].valid && shows_stable(sb_in[n][p-1].word)) begin
           sr_sb_word_t w;
           w = sb_in[n][p-1].word;
-          if (far_wait_at[n][p-1] >= 0 && w == far_wait_word[n][p-1]) continue;
-          far_wait_at[n][p-1] = -1;
-          if (now.phase != EpochIdle && far_word(w.epoch, now) && !port_up[n][p]) begin
-            far_wait_word[n][p-1] = w;
-            far_wait_at[n][p-1] = cycle;
-            far_wait_state[n][p-1] = now;
+          if (stable_wait_at[n][p-1] >= 0 && w == stable_wait_word[n][p-1]) continue;
+          stable_wait_word[n][p-1] = w;
+          stable_wait_at[n][p-1] = cycle;
+          stable_wait_state[n][p-1] = now;
+          stable_wait_unused[n][p-1] = !port_up[n][p];
+          stable_wait_routes[n][p-1] = '0;
+          stable_wait_routes[n][p-1][now.route] = 1'b1;
+        end
+      end
+    endtask
+
+    // Log of a port that came into use on a far word or on a word older than the route epoch
+    function void note_taken(int unsigned n, int unsigned p);
+      sr_sb_word_t     w;
+      sr_epoch_state_t state;
+      string           phase;
+      w = stable_wait_word[n][p-1];
+      state = stable_wait_state[n][p-1];
+      phase = state.phase == EpochIdle ? "idle" : state.phase == EpochLabeling ? "labeling" : "draining";
+      if (state.phase != EpochIdle && far_word(w.epoch, state)) begin
+        if (state.phase == EpochLabeling) far_taken_labeling++;
+        else far_taken_draining++;
+        far_taken_at[n][p-1] = cycle;
+        far_taken_state[n][p-1] = state;
+        $display("%s: %s port %0d in use at cycle %0d with the stable far word of epoch %0d received at cycle %0d while %s (active %0d target %0d)",
+                 test_name, node_text(n), p, cycle, w.epoch, stable_wait_at[n][p-1], phase, state.active, state.target);
+      end else if (ref_epoch_newer(state.route, w.epoch)) begin
+        older_taken++;
+        $display("%s: %s port %0d in use at cycle %0d with the stable word of epoch %0d received at cycle %0d while %s (route %0d active %0d target %0d)",
+                 test_name, node_text(n), p, cycle, w.epoch, stable_wait_at[n][p-1], phase, state.route, state.active,
+                 state.target);
+      end
+    endfunction
+
+    // COUNTED NEIGHBORS
+
+    // What a router outside idle counts each live neighbor with for its target, or 0 where that is
+    // open: a far neighbor, or one no word has come from, counts as safe with no word to take the
+    // dead-end term's hd bits from, and a kept word of the target that is not the last word may
+    // or may not still be kept
+    function bit counted_view(int unsigned n, output counted_t view);
+      sr_epoch_t target;
+      target = epoch_state[n].target;
+      view = '0;
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        sr_sb_word_t last;
+        sr_sb_word_t look;
+        if (!has_port(n, p)) continue;
+        if (!end_up[n][p-1] || cmd[n].fault_override[p-1]) begin
+          view.faulty[p-1] = 1'b1;
+          continue;
+        end
+        if (!rx_fresh[n][p-1]) return 0;
+        last = rx_word[n][p-1];
+        if (last.epoch == target) begin
+          view.faulty[p-1] = last.removal;
+          view.label[p-1] = last.label;
+          view.usable[p-1] = last.usable;
+          continue;
+        end
+        if (rx_epochs[n][p-1][target]) return 0;
+
+        // No kept word of the target: removal from the last word, labels of a flagged neighbor
+        // from its lookahead word
+        view.uncounted[p-1] = 1'b1;
+        if (last.removal) begin
+          view.faulty[p-1] = 1'b1;
+          continue;
+        end
+        if (!last.behind || !beats_epoch(target, last.epoch)) return 0;
+        view.flagged[p-1] = 1'b1;
+        if (last_heard(n, p, cycle, -1, 1, look)) begin
+          view.label[p-1] = look.label;
+          view.usable[p-1] = look.usable;
+        end else begin
+          for (int s = 0; s < int'(NumSubnets); s++) view.label[p-1][s] = LabelUnsafe;
+        end
+      end
+      return 1;
+    endfunction
+
+    function bit blocked_in(int unsigned n, counted_t view, int unsigned port, int unsigned subnet);
+      if (!has_port(n, port)) return 0;
+      return view.faulty[port-1] || view.label[port-1][subnet] != LabelSafe;
+    endfunction
+
+    // Labels, usable masks and alive bits by the PN rule from the counted view
+    function sr_sb_word_t counted_word(int unsigned n, counted_t view);
+      sr_sb_word_t w;
+      sr_coords_t  node;
+      node = node_coords(n);
+      w = '0;
+      for (int unsigned p = 1; p <= NumNetPorts; p++) w.alive[p-1] = has_port(n, p) && !view.faulty[p-1];
+      for (int unsigned s = 0; s < NumSubnets; s++) begin
+        int unsigned plane;
+        int unsigned ld;
+        int unsigned hd;
+        sr_port_t    hd_port;
+        plane = s / 2;
+        ld = ref_ld(NumDims, plane);
+        hd = ref_hd(NumDims, plane);
+        hd_port = ref_dim_port(hd, s % 2 == 1);
+        w.label[s] = LabelSafe;
+        if (blocked_in(n, view, hd_port, s) &&
+            (blocked_in(n, view, ref_dim_port(ld, 1'b0), s) || blocked_in(n, view, ref_dim_port(ld, 1'b1), s)))
+          w.label[s] = LabelUnsafe;
+        for (int unsigned b = 0; b < 4; b++) begin
+          sr_port_t port;
+          port = ref_dim_port(b < 2 ? ld : hd, b % 2 == 1);
+          if (!has_port(n, port) || blocked_in(n, view, port, s)) continue;
+          w.usable[s][b] = 1'b1;
+
+          // Dead-end term of the last plane's ld bits
+          if (b < 2 && plane == ref_last_plane(NumDims)) begin
+            sr_coords_t far;
+            far = ref_step(node, port);
+            if ((b == 1 ? far[ld] == 0 : far[ld] == Extent[ld]) && ref_port_exists(NumDims, far, Extent, hd_port))
+              w.usable[s][b] = view.usable[port-1][s][ref_usable_bit(NumDims, plane, hd_port)];
           end
         end
       end
+      return w;
+    endfunction
+
+    function string ports_text(logic [MaxNetPorts-1:0] mask);
+      string text;
+      text = "";
+      for (int unsigned p = 1; p <= NumNetPorts; p++) if (mask[p-1]) text = {text, $sformatf(" %0d", p)};
+      return text == "" ? " none" : text;
+    endfunction
+
+    // A removing router may show its own labels as faulty
+    function bit counted_agrees(int unsigned n, sr_sb_word_t expect_word);
+      sr_sb_word_t own;
+      own = own_word[n];
+      if (own.alive != expect_word.alive) return 0;
+      if (!used_labels_equal(own.label, expect_word.label) && !(cmd[n].removal && used_labels_equal(own.label, all_faulty())))
+        return 0;
+      for (int s = 0; s < int'(NumSubnets); s++) if (own.usable[s] != expect_word.usable[s]) return 0;
+      return 1;
+    endfunction
+
+    // A draining router that keeps no word of its target from a live neighbor, flagged or
+    // advertising removal, shows the labels, usable masks and alive bits of its counted view
+    // once that view has held still for SettleCycles
+    task check_uncounted(int unsigned n);
+      sr_epoch_state_t now;
+      sr_epoch_state_t was;
+      counted_t        view;
+      sr_sb_word_t     expect_word;
+      sr_sb_word_t     own;
+      bit              known;
+      string           looks;
+      now = epoch_state[n];
+      was = state_prev[n];
+      known = now.phase != EpochIdle && ran[n] && !joining[n] && counted_view(n, view);
+      if (!known || !counted_known[n] || view != counted_prev[n] || now.target != was.target) counted_since[n] = cycle;
+      counted_known[n] = known;
+      counted_prev[n] = view;
+      if (!known || view.uncounted == '0 || now.phase != EpochDraining || was.phase != EpochDraining) return;
+      if (cycle - counted_since[n] < SettleCycles) return;
+
+      uncounted_checks++;
+      expect_word = counted_word(n, view);
+      own = own_word[n];
+      if (own.epoch == now.target && counted_agrees(n, expect_word)) return;
+      looks = "";
+      for (int unsigned p = 1; p <= NumNetPorts; p++)
+        if (view.flagged[p-1]) looks = {looks, $sformatf(", port %0d lookahead %s", p, word_text(kept_word[n][p-1]))};
+      check(0, $sformatf("[flagged_labels] %s draining epoch %0d, flagged ports%s, removed ports%s: own word %s usable %s alive %b, expected labels %s usable %s alive %b%s",
+                         node_text(n), now.target, ports_text(view.flagged), ports_text(view.uncounted & ~view.flagged),
+                         word_text(own), usable_text(own), own.alive, labels_text(expect_word.label), usable_text(expect_word),
+                         expect_word.alive, looks));
     endtask
 
     task check_words(int unsigned n);
@@ -1156,9 +1431,11 @@ module tb_label_mesh
       #1;
       for (int unsigned n = 0; n < NumNodes; n++) if (started[n] === 1'b1) start_at[n] = cycle;
       for (int unsigned n = 0; n < NumNodes; n++) if (!in_reset[n]) track_epoch(n);
+
+      // The removal scenarios name their own failure ahead of the counted-neighbor check
+      if (removed_watch) check_removed_hidden();
       for (int unsigned n = 0; n < NumNodes; n++) check_router(n);
       check_records();
-      if (removed_watch) check_removed_hidden();
 
       // Words on the pins go onto the wire
       for (int unsigned n = 0; n < NumNodes; n++)
@@ -2340,21 +2617,22 @@ module tb_label_mesh
       return "counted";
     endfunction
 
-    function sr_left_out_map left_out_model(int unsigned r, int unsigned p, bit left_out);
-      sr_left_out_map m;
+    // The fault map with the port marked when no word of the target epoch is kept from it
+    function sr_last_word_map last_word_model(int unsigned r, int unsigned p, bit uncounted);
+      sr_last_word_map m;
       m = new(NumDims, Extent);
       for (int unsigned n = 0; n < NumNodes; n++) load_view(m, n, view_now[n]);
-      m.left_out[r * MaxNetPorts + p - 1] = left_out;
+      m.uncounted[r * MaxNetPorts + p - 1] = uncounted;
       m.last_removal[r * MaxNetPorts + p - 1] = rx_word[r][p-1].removal;
       m.compute_labels();
       return m;
     endfunction
 
-    task compare_left_out(string what, int unsigned r, int unsigned p, bit left_out, logic [MaxSubnets-1:0][1:0] labels,
+    task compare_left_out(string what, int unsigned r, int unsigned p, bit uncounted, logic [MaxSubnets-1:0][1:0] labels,
                           sr_sb_word_t w);
-      sr_left_out_map m;
+      sr_last_word_map m;
       sr_sb_word_t expect_word;
-      m = left_out_model(r, p, left_out);
+      m = last_word_model(r, p, uncounted);
       expect_word = m.word(r);
       check_soft(labels_match(m, r, labels), "removed neighbor labels",
                  $sformatf("%s: %s labels %s, model %s", what, node_text(r), labels_text(labels), labels_text(model_labels(m, r))));
@@ -2367,9 +2645,9 @@ module tb_label_mesh
 
     // Neither the router's own word nor a neighbor's lookahead word of it lets a route into the
     // node. While the node's last word is neither far nor flagged and no word of the target is kept
-    // from it, it counts as safe and not removed (Sideband), which the rule for left-out neighbors
-    // does not cover, so words built in that state or up to CountedCycles after it fail under a
-    // check of their own. A lookahead word is judged when it is taken.
+    // from it, the node counts as faulty only through its last word's removal flag, and a failure
+    // in that state or up to CountedCycles after it is named on its own. A lookahead word is
+    // judged when it is taken.
     task check_removed_hidden();
       int unsigned     r;
       int unsigned     p;
@@ -2508,7 +2786,7 @@ module tb_label_mesh
           check(flagged || kind == 1, $sformatf("[removal_far_state] %s ran epoch %0d without %s far", node_text(r),
                                                 epoch_state[r].active, node_text(x)));
           step();
-          compare_left_out("epoch run", r, p, kind != 0, active_label[r], own_word[r]);
+          compare_left_out("epoch run", r, p, kind != 0 || !rx_epochs[r][p-1][prior.target], active_label[r], own_word[r]);
           check(own_word[r].epoch == prior.target,
                 $sformatf("%s own word of epoch %0d the cycle after running %0d", node_text(r), own_word[r].epoch, prior.target));
           break;
@@ -2522,6 +2800,218 @@ module tb_label_mesh
       check(removal_done_at[x] >= 0 && status[x].removal_done, $sformatf("%s removal no longer complete", node_text(x)));
       merging = 0;
       removed_watch = 0;
+    endtask
+
+    // LOOKAHEAD WORDS OF ANY EPOCH
+
+    // Steps until every router of a part (0 for x below half the mesh, 1 for the rest, -1 for
+    // the whole mesh) but the held ones is idle in the epoch
+    task wait_idle_except(int unsigned held[$], int part, sr_epoch_t epoch);
+      int unsigned guard;
+      guard = 0;
+      forever begin
+        bit done;
+        step();
+        guard++;
+        done = pending.size() == 0;
+        for (int unsigned n = 0; n < NumNodes; n++) begin
+          bit skip;
+          skip = part >= 0 && (int'(node_coords(n)[0]) >= int'(SizeX / 2)) != (part == 1);
+          foreach (held[i]) if (held[i] == n) skip = 1;
+          if (!skip && !(epoch_state[n].phase == EpochIdle && epoch_state[n].active == epoch)) done = 0;
+        end
+        if (done) return;
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("the routers of part %0d never ran epoch %0d", part, epoch));
+        end
+      end
+    endtask
+
+    // Override toggle on a port that a corner lacks, and the wait until its part runs the epoch
+    task part_advance(int unsigned corner, int part, int unsigned held[$]);
+      int unsigned missing;
+      sr_epoch_t   next;
+      missing = (node_coords(corner)[0] == 0) ? 1 : 0;
+      next = sr_epoch_t'(epoch_state[corner].active + 1'b1);
+      schedule(cycle + 3, EventOverride, corner, 0, cmd[corner].fault_override[NumNetPorts-1:0] ^ (1 << missing));
+      wait_idle_except(held, part, next);
+    endtask
+
+    task wait_draining(int unsigned n, sr_epoch_t target);
+      int unsigned guard;
+      guard = 0;
+      while (!(epoch_state[n].phase == EpochDraining && epoch_state[n].target == target)) begin
+        step();
+        guard++;
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("%s never drained epoch %0d", node_text(n), target));
+        end
+      end
+    endtask
+
+    function longint last_stable_at(int unsigned n, int unsigned p);
+      for (int i = heard_q[n][p-1].size() - 1; i >= 0; i--) if (shows_stable(heard_q[n][p-1][i].word)) return heard_q[n][p-1][i].at;
+      return -1;
+    endfunction
+
+    // The mesh is cut between x = half - 1 and x = half. The high router next to the seam drains
+    // seven epochs ahead of its active one with its drain bit held, while the rest of its part
+    // runs them, and the low part moves on to two epochs after that target. The seam link
+    // between the two routers then rises. The low end starts an epoch that is far for the high
+    // end, which sets behind, so the low end leaves it out as flagged. The high end's stable
+    // words are older than the low end's route epoch and must bring the seam port into use. The
+    // high end's drain bit is released once the low end drains with the port in use, as when a
+    // head that waited there for the seam port has been ejected at the high end.
+    task run_join_older();
+      int unsigned half;
+      int unsigned w;
+      int unsigned l;
+      int unsigned seam;
+      int unsigned low;
+      int unsigned high;
+      int unsigned guard;
+      int unsigned held[$];
+      int unsigned none[$];
+      sr_epoch_t   base;
+      sr_epoch_t   losing;
+      sr_sb_word_t look;
+      sr_sb_word_t heard;
+      longint      at;
+      half = SizeX / 2;
+      w = node_at(half - 1, 1, 1, NumDims == 4 ? 1 : 0);
+      seam = 1;
+      l = far_node(w, seam);
+      low = node_at(0, 0, 0, 0);
+      high = node_at(SizeX - 1, 0, 0, 0);
+
+      join_seam.delete();
+      for (int unsigned n = 0; n < NumNodes; n++) if (node_coords(n)[0] == sr_coord_t'(half - 1)) join_seam.push_back(n);
+      foreach (join_seam[i]) schedule_link(cycle + 5, join_seam[i], 1, 0, urange(0, MaxSkew), chance(50));
+      settle("mesh cut in two", RunBound);
+      merging = 1;
+
+      // Seven epochs of the high part while its seam router drains them
+      base = epoch_state[l].active;
+      losing = sr_epoch_t'(base + 4'd7);
+      drain_held[l] = 1;
+      held.push_back(l);
+      for (int unsigned i = 1; i <= 7; i++) part_advance(high, 1, held);
+      wait_draining(l, losing);
+      check(epoch_state[l].active == base, $sformatf("%s runs epoch %0d, expected %0d", node_text(l), epoch_state[l].active, base));
+
+      // The low part two epochs past that target
+      while (epoch_state[w].active != sr_epoch_t'(losing + 4'd2)) part_advance(low, 0, none);
+      at = cycle + 5;
+      $display("%s: %s drains epoch %0d over active %0d, %s is idle in epoch %0d, seam link rises at cycle %0d", test_name,
+               node_text(l), losing, base, node_text(w), epoch_state[w].active, at);
+      schedule_link(at, w, seam, 1, urange(0, 1), chance(50));
+
+      // The low end drains with the high end left out as flagged
+      guard = 0;
+      forever begin
+        sr_epoch_state_t prior;
+        prior = epoch_state[w];
+        step();
+        guard++;
+        if (epoch_state[w].phase == EpochDraining && prior.phase == EpochDraining &&
+            left_out_kind(w, seam, epoch_state[w]) == 2 && last_stable_at(w, seam) >= 0 &&
+            cycle - last_stable_at(w, seam) > 1 + TakeCycles)
+          break;
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("%s never drained with %s left out as flagged after the seam link rose", node_text(w), node_text(l)));
+        end
+      end
+      look = kept_word[w][seam-1];
+      void'(last_heard(w, seam, cycle, -1, 1, heard));
+      check(port_up[w][seam] && look == heard && look.epoch == losing && ref_epoch_newer(epoch_state[w].route, look.epoch),
+            $sformatf("[seam_lookahead] %s draining epoch %0d with %s flagged: seam port in use %0d with lookahead %s, expected the stable word %s of epoch %0d",
+                      node_text(w), epoch_state[w].target, node_text(l), port_up[w][seam], word_text(look), word_text(heard), losing));
+      $display("%s: %s drains epoch %0d at cycle %0d with its seam port in use on %s's stable word of epoch %0d", test_name,
+               node_text(w), epoch_state[w].target, cycle, node_text(l), look.epoch);
+
+      drain_held[l] = 0;
+      settle("seam link up between a part and a router seven ahead of the other part", RunBound);
+      merging = 0;
+    endtask
+
+    // An interior router writes OVERRIDE seven times, toggling its z- entry, while the drain bits of
+    // its x+ and y+ neighbors are held and every other router runs each epoch. The two neighbors
+    // then drain seven epochs past their active one. The eighth write starts an epoch that is far
+    // for them, so they set behind and the router leaves both out as flagged while it drains. Its
+    // labels and usable masks must count them with their lookahead words, their stable words of
+    // the epoch before.
+    task run_flagged_pair();
+      int unsigned n;
+      int unsigned guard;
+      int unsigned value;
+      int unsigned held[$];
+      sr_epoch_t   base;
+      counted_t    view;
+      counted_t    unsafe_view;
+      sr_sb_word_t expect_word;
+      sr_sb_word_t unsafe_word;
+      n = interior_node();
+      held.push_back(far_node(n, 1));
+      held.push_back(far_node(n, 3));
+      base = epoch_state[n].active;
+      foreach (held[i]) drain_held[held[i]] = 1;
+      value = 0;
+      for (int unsigned i = 1; i <= 7; i++) begin
+        value ^= 1 << 5;
+        schedule(cycle + 3, EventOverride, n, 0, value);
+        wait_idle_except(held, -1, sr_epoch_t'(base + i));
+      end
+      foreach (held[i]) begin
+        wait_draining(held[i], sr_epoch_t'(base + 4'd7));
+        check(epoch_state[held[i]].active == base, $sformatf("%s runs epoch %0d, expected %0d", node_text(held[i]),
+                                                              epoch_state[held[i]].active, base));
+      end
+      $display("%s: %s and %s drain epoch %0d over active %0d, eighth write at %s at cycle %0d", test_name,
+               node_text(held[0]), node_text(held[1]), sr_epoch_t'(base + 4'd7), base, node_text(n), cycle + 3);
+      value ^= 1 << 5;
+      schedule(cycle + 3, EventOverride, n, 0, value);
+
+      // Draining with both left out as flagged until its word has been compared
+      guard = 0;
+      forever begin
+        sr_epoch_state_t prior;
+        prior = epoch_state[n];
+        step();
+        guard++;
+        if (epoch_state[n].phase == EpochDraining && prior.phase == EpochDraining &&
+            epoch_state[n].target == sr_epoch_t'(base + 4'd8) && counted_known[n] && counted_prev[n].flagged[0] &&
+            counted_prev[n].flagged[2] && cycle - counted_since[n] >= SettleCycles)
+          break;
+        if (guard > RunBound) begin
+          dump_state();
+          fail($sformatf("%s never drained epoch %0d for %0d cycles with %s and %s left out as flagged", node_text(n),
+                         sr_epoch_t'(base + 4'd8), SettleCycles, node_text(held[0]), node_text(held[1])));
+        end
+      end
+
+      // The case must tell the rule from counting them unsafe in every subnetwork
+      view = counted_prev[n];
+      expect_word = counted_word(n, view);
+      unsafe_view = view;
+      for (int unsigned p = 1; p <= NumNetPorts; p++)
+        if (view.flagged[p-1]) for (int s = 0; s < int'(NumSubnets); s++) unsafe_view.label[p-1][s] = LabelUnsafe;
+      unsafe_word = counted_word(n, unsafe_view);
+      check(!used_labels_equal(expect_word.label, unsafe_word.label) || expect_word.usable != unsafe_word.usable,
+            $sformatf("%s: labels %s and usable %s are the same with both flagged neighbors unsafe", node_text(n),
+                      labels_text(expect_word.label), usable_text(expect_word)));
+      $display("%s: %s drains epoch %0d at cycle %0d, own word %s usable %s, expected labels %s usable %s (%s usable %s with both unsafe)",
+               test_name, node_text(n), epoch_state[n].target, cycle, word_text(own_word[n]), usable_text(own_word[n]),
+               labels_text(expect_word.label), usable_text(expect_word), labels_text(unsafe_word.label), usable_text(unsafe_word));
+      check(counted_agrees(n, expect_word),
+            $sformatf("[flagged_labels] %s draining epoch %0d: own word %s usable %s alive %b, expected labels %s usable %s alive %b",
+                      node_text(n), epoch_state[n].target, word_text(own_word[n]), usable_text(own_word[n]), own_word[n].alive,
+                      labels_text(expect_word.label), usable_text(expect_word), expect_word.alive));
+
+      foreach (held[i]) drain_held[held[i]] = 0;
+      settle("two flagged neighbors of a draining router", RunBound);
     endtask
 
     // Runs until some router leaves idle, at most the given cycles
@@ -2755,6 +3245,10 @@ module tb_label_mesh
 
         "removal_flagged": run_removal_left_out(1);
 
+        "join_older_words": run_join_older();
+
+        "flagged_pair": run_flagged_pair();
+
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
     endtask
@@ -2782,6 +3276,8 @@ module tb_label_mesh
       merging = 0;
       far_taken_labeling = 0;
       far_taken_draining = 0;
+      older_taken = 0;
+      uncounted_checks = 0;
       removed_watch = 0;
       for (int unsigned n = 0; n < NumNodes; n++) begin
         rst_n[n] = 1'b0;
@@ -2789,6 +3285,9 @@ module tb_label_mesh
         records_quiet[n] = 1;
         drain_hold[n] = 0;
         drain_until[n] = -1;
+        drain_held[n] = 0;
+        counted_known[n] = 0;
+        counted_since[n] = -1;
         port_hold[n] = 0;
         port_hold_fell[n] = 0;
         drain_set_at[n] = -1;
@@ -2823,8 +3322,11 @@ module tb_label_mesh
           rx_epochs[n][p] = '0;
           rx_at[n][p] = -1;
           tx_at[n][p] = -1;
-          far_wait_at[n][p] = -1;
+          stable_wait_at[n][p] = -1;
           far_taken_at[n][p] = -1;
+          heard_q[n][p].delete();
+          look_taken[n][p].delete();
+          look_prev[n][p] = '0;
         end
         for (int k = 0; k < 2; k++) for (int p = 0; p < int'(NumPorts); p++) offer_busy[n][k][p] = 0;
         link_up[n] = '0;
@@ -2844,6 +3346,8 @@ module tb_label_mesh
                test_name, worst_run, worst_settle, claims_checked, claims_skipped);
       $display("%s: stable far words taken as lookahead words on ports out of use: %0d in labeling, %0d in draining", test_name,
                far_taken_labeling, far_taken_draining);
+      $display("%s: stable words older than the route epoch taken on ports out of use: %0d; own words compared with flagged or removed neighbors uncounted: %0d",
+               test_name, older_taken, uncounted_checks);
       finish_test();
     endtask
 
