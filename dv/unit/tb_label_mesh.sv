@@ -2937,27 +2937,28 @@ module tb_label_mesh
       merging = 0;
     endtask
 
-    // An interior router writes OVERRIDE seven times, toggling its z- entry, while the drain bits of
-    // its x+ and y+ neighbors are held and every other router runs each epoch. The two neighbors
-    // then drain seven epochs past their active one. The eighth write starts an epoch that is far
-    // for them, so they set behind and the router leaves both out as flagged while it drains. Its
-    // labels and usable masks must count them with their lookahead words, their stable words of
-    // the epoch before.
-    task run_flagged_pair();
-      int unsigned n;
+    // A router writes OVERRIDE seven times, toggling its z- entry, while the drain bits of some of
+    // its neighbors are held and every other router runs each epoch. Those neighbors then drain
+    // seven epochs past their active one. The eighth write starts an epoch that is far for them,
+    // so they set behind and the router leaves them out as flagged while it drains. Its labels
+    // and usable masks must count them with their lookahead words, their stable words of the
+    // epoch before. The case must tell that from counting them unsafe in every subnetwork, or,
+    // when their words show them unsafe, from counting them safe in the labels.
+    task run_flagged(int unsigned n, int unsigned held[$], bit unsafe_words, string what);
       int unsigned guard;
       int unsigned value;
-      int unsigned held[$];
       sr_epoch_t   base;
       counted_t    view;
-      counted_t    unsafe_view;
+      counted_t    other_view;
       sr_sb_word_t expect_word;
-      sr_sb_word_t unsafe_word;
-      n = interior_node();
-      held.push_back(far_node(n, 1));
-      held.push_back(far_node(n, 3));
+      sr_sb_word_t other_word;
+      string       names;
       base = epoch_state[n].active;
-      foreach (held[i]) drain_held[held[i]] = 1;
+      names = "";
+      foreach (held[i]) begin
+        drain_held[held[i]] = 1;
+        names = {names, i == 0 ? "" : " and ", node_text(held[i])};
+      end
       value = 0;
       for (int unsigned i = 1; i <= 7; i++) begin
         value ^= 1 << 5;
@@ -2969,49 +2970,83 @@ module tb_label_mesh
         check(epoch_state[held[i]].active == base, $sformatf("%s runs epoch %0d, expected %0d", node_text(held[i]),
                                                               epoch_state[held[i]].active, base));
       end
-      $display("%s: %s and %s drain epoch %0d over active %0d, eighth write at %s at cycle %0d", test_name,
-               node_text(held[0]), node_text(held[1]), sr_epoch_t'(base + 4'd7), base, node_text(n), cycle + 3);
+      $display("%s: %s drain epoch %0d over active %0d, eighth write at %s at cycle %0d", test_name, names,
+               sr_epoch_t'(base + 4'd7), base, node_text(n), cycle + 3);
       value ^= 1 << 5;
       schedule(cycle + 3, EventOverride, n, 0, value);
 
-      // Draining with both left out as flagged until its word has been compared
+      // Draining with every held neighbor left out as flagged until its word has been compared
       guard = 0;
       forever begin
         sr_epoch_state_t prior;
+        bit              all_flagged;
         prior = epoch_state[n];
         step();
         guard++;
+        all_flagged = counted_known[n];
+        foreach (held[i])
+          for (int unsigned p = 1; p <= NumNetPorts; p++)
+            if (has_port(n, p) && far_node(n, p) == held[i] && !counted_prev[n].flagged[p-1]) all_flagged = 0;
         if (epoch_state[n].phase == EpochDraining && prior.phase == EpochDraining &&
-            epoch_state[n].target == sr_epoch_t'(base + 4'd8) && counted_known[n] && counted_prev[n].flagged[0] &&
-            counted_prev[n].flagged[2] && cycle - counted_since[n] >= SettleCycles)
+            epoch_state[n].target == sr_epoch_t'(base + 4'd8) && all_flagged && cycle - counted_since[n] >= SettleCycles)
           break;
         if (guard > RunBound) begin
           dump_state();
-          fail($sformatf("%s never drained epoch %0d for %0d cycles with %s and %s left out as flagged", node_text(n),
-                         sr_epoch_t'(base + 4'd8), SettleCycles, node_text(held[0]), node_text(held[1])));
+          fail($sformatf("%s never drained epoch %0d for %0d cycles with %s left out as flagged", node_text(n),
+                         sr_epoch_t'(base + 4'd8), SettleCycles, names));
         end
       end
 
-      // The case must tell the rule from counting them unsafe in every subnetwork
       view = counted_prev[n];
       expect_word = counted_word(n, view);
-      unsafe_view = view;
+      other_view = view;
       for (int unsigned p = 1; p <= NumNetPorts; p++)
-        if (view.flagged[p-1]) for (int s = 0; s < int'(NumSubnets); s++) unsafe_view.label[p-1][s] = LabelUnsafe;
-      unsafe_word = counted_word(n, unsafe_view);
-      check(!used_labels_equal(expect_word.label, unsafe_word.label) || expect_word.usable != unsafe_word.usable,
-            $sformatf("%s: labels %s and usable %s are the same with both flagged neighbors unsafe", node_text(n),
-                      labels_text(expect_word.label), usable_text(expect_word)));
-      $display("%s: %s drains epoch %0d at cycle %0d, own word %s usable %s, expected labels %s usable %s (%s usable %s with both unsafe)",
+        if (view.flagged[p-1])
+          for (int s = 0; s < int'(NumSubnets); s++) other_view.label[p-1][s] = unsafe_words ? LabelSafe : LabelUnsafe;
+      other_word = counted_word(n, other_view);
+      check(!used_labels_equal(expect_word.label, other_word.label) || (!unsafe_words && expect_word.usable != other_word.usable),
+            $sformatf("%s: labels %s and usable %s do not change when the flagged neighbors count as %s", node_text(n),
+                      labels_text(expect_word.label), usable_text(expect_word),
+                      unsafe_words ? "safe in the labels" : "unsafe in every subnetwork"));
+      $display("%s: %s drains epoch %0d at cycle %0d, own word %s usable %s, expected labels %s usable %s (%s usable %s with the flagged neighbors %s)",
                test_name, node_text(n), epoch_state[n].target, cycle, word_text(own_word[n]), usable_text(own_word[n]),
-               labels_text(expect_word.label), usable_text(expect_word), labels_text(unsafe_word.label), usable_text(unsafe_word));
+               labels_text(expect_word.label), usable_text(expect_word), labels_text(other_word.label), usable_text(other_word),
+               unsafe_words ? "safe in the labels" : "unsafe in every subnetwork");
       check(counted_agrees(n, expect_word),
             $sformatf("[flagged_labels] %s draining epoch %0d: own word %s usable %s alive %b, expected labels %s usable %s alive %b",
                       node_text(n), epoch_state[n].target, word_text(own_word[n]), usable_text(own_word[n]), own_word[n].alive,
                       labels_text(expect_word.label), usable_text(expect_word), expect_word.alive));
 
       foreach (held[i]) drain_held[held[i]] = 0;
-      settle("two flagged neighbors of a draining router", RunBound);
+      settle(what, RunBound);
+    endtask
+
+    // The x+ and y+ neighbors of an interior router are held, and every label is safe
+    task run_flagged_pair();
+      int unsigned n;
+      int unsigned held[$];
+      n = interior_node();
+      held.push_back(far_node(n, 1));
+      held.push_back(far_node(n, 3));
+      run_flagged(n, held, 0, "two flagged neighbors of a draining router");
+    endtask
+
+    // The interior router is held with its x+ and y+ links down, so its words show it unsafe in
+    // xy+, and its y- neighbor, whose x- link is down too, is unsafe in xy+ only by those words
+    task run_flagged_unsafe();
+      int unsigned f;
+      int unsigned n;
+      int unsigned held[$];
+      f = interior_node();
+      n = far_node(f, 4);
+      schedule_link(cycle + 5, f, 1, 0, urange(0, MaxSkew), chance(50));
+      schedule_link(cycle + 5, f, 3, 0, urange(0, MaxSkew), chance(50));
+      schedule_link(cycle + 5, n, 2, 0, urange(0, MaxSkew), chance(50));
+      settle("links down around the router to be held", RunBound);
+      check(map.label(f, 0) == LabelUnsafe && map.label(n, 0) == LabelUnsafe,
+            $sformatf("%s and %s are not both unsafe in xy+ in the model", node_text(f), node_text(n)));
+      held.push_back(f);
+      run_flagged(n, held, 1, "a flagged neighbor whose words show it unsafe");
     endtask
 
     // Runs until some router leaves idle, at most the given cycles
@@ -3248,6 +3283,8 @@ module tb_label_mesh
         "join_older_words": run_join_older();
 
         "flagged_pair": run_flagged_pair();
+
+        "flagged_unsafe": run_flagged_unsafe();
 
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
