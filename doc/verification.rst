@@ -14,7 +14,7 @@ mark                 tests                                                      
 ``guard_reach``      ``ip3d_x_cut_queue_seed1``, ``ip3d_y_cut_queue_seed2``, ``ip4d_w_cut_queue_seed3``    at least 30 cut rounds, 20 of them reaching the guard, and a VC held back by it
 ``run_bound``        ``label_3d_join_ring``                                                                every router runs one epoch within the bound after the last change
 ``case_steps``       ``seven_ahead_far_3d``, ``seven_ahead_far_4d``                                        every step of the scenario's case is reached
-``removed_counted``  ``label_3d_removal_flagged``, ``label_4d_removal_flagged``                            no word of a router names a removed neighbor that it counts in its rounds as safe and not removed
+``flagged_labels``   ``label_3d_flagged_unsafe_seed64``, ``label_4d_flagged_unsafe_seed65``                a draining router counts a flagged neighbor with the labels and masks of its lookahead word
 ===================  ====================================================================================  ============================================================
 
 The throughput check comes last in its test. The sweep's drains and the run's functional checks (``finish_checks`` and, with faulty nodes, ``fault_finish``) run before it, and the accepted throughput of each load is printed only after they have passed.
@@ -22,7 +22,7 @@ The throughput check comes last in its test. The sweep's drains and the run's fu
 Reference model
 ===============
 
-``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port and VC, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. For a port that a router leaves out of its rounds, far or flagged, the label bench marks the port in its own copy of that map, so the neighbor there counts as faulty when the last word received from it advertises removal. The labels of a left-out neighbor that advertises no removal (safe when far, unsafe when flagged) are not modeled, and the bench marks no such port. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. A closure helper adds to the dependency graph every hop of every packet state reachable for a destination, including the re-route of a head at any router it waits at. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
+``dv/model/sr_ref_pkg.sv`` holds the transaction-level model. It computes the route of the specification's route function for any router, arrival port and VC, plane, network, suspect flag and pair of masks, the VC of every hop, the PN labels of every node from a fault map (link down or node faulty) as the fixpoint of the label rule, and the ``usable`` and ``alive`` masks each router advertises, with the dead-end term of the last plane's ld bits. The label engine testbench uses a label map built on the same labels and masks, which keeps the two ends of a link, an ``OVERRIDE`` entry and a removal flag apart. For a port from which a router keeps no word of its target epoch, the label bench marks the port in its own copy of that map, so the neighbor there counts as faulty when the last word received from it advertises removal. The labels of a flagged neighbor are checked against a reference of the bench's own (see Lookahead words and flagged neighbors), and those of a far neighbor are not modeled. A walk helper follows every candidate of every route from a source to a destination and reports failures, loops and paths past a hop bound. A closure helper adds to the dependency graph every hop of every packet state reachable for a destination, including the re-route of a head at any router it waits at. The model uses none of the RTL's package functions, so it is an independent implementation of the routing rules.
 
 Testbenches
 ===========
@@ -118,6 +118,8 @@ test                              purpose
 ``removal_flagged_3d``, ``_4d``   a router held seven ahead and flagged is removed while a neighbor leaves it out, and a packet for it is routed from that neighbor's words: no head toward it after the neighbor's run, no flit into it after completion (``after_removal``), and the packet delivered or sunk with a routing-failure record
 ``ip*_dead_neighbor_seed*``       a candidate port whose ``alive`` bit the own word clears, with link and ``port_up`` up: no request names it from the next cycle, a worm already on it streams on, and a head with no other candidate is re-routed in draining or idle and never allocated toward it
 ``label_*_far_eight_drain*``      a router drains with its target seven ahead while its z+ neighbor comes back exactly eight epochs after that target: the z+ port comes into use on the stable far word in draining, and the router runs and the mesh settles
+``label_*_join_older_words*``     the seam router of one part drains seven epochs ahead with its drain bit held while the other part runs two epochs past its target, and the seam link between them rises: the other end's seam port must come into use on the held router's stable words, older than its own route epoch (``seam_lookahead``), and the mesh settles
+``label_*_flagged_*``             a router drains an epoch far for one or two held neighbors, which it leaves out as flagged: its labels, ``usable`` and ``alive`` must count them with their lookahead words (``flagged_labels``)
 ``label_*_removal_*``             a node completes its removal on one side of a cut mesh, and one link rises between it and a router of the other side eight epochs behind it, so the router leaves the node out as far (``removal_far``) or flagged (``removal_flagged``) with no word of its target kept from it. Its labels, ``alive`` and ``usable`` are compared with the model in draining and after its first run, and in every cycle neither its own word of the route epoch nor a neighbor's lookahead word of it may name the node (``removed_alive``)
 ================================  =================================================================================================
 
@@ -140,11 +142,27 @@ The bench takes the lookahead words of a head's candidate ports in the cycle of 
 Removal across a join
 =====================
 
-The ``removal_far`` and ``removal_flagged`` scenarios of ``tb_label_mesh`` check the rule of Sideband that a neighbor left out of the rounds, far or flagged, whose last word advertises removal counts as faulty. The mesh is cut between x = 1 and x = 2 (x = 0 and x = 1 in 4D), the high-side neighbor of the router at (1,1,1) ((0,1,1,1) in 4D) completes its removal, and ``OVERRIDE`` writes on ports that a corner lacks step the two parts until the node runs eight epochs after the router. The link between them then rises. When bit 3 of the node's next epoch is set, its words are far at the router until the router has run its target. Otherwise the node falls behind and its words are flagged. Either way the router keeps no word of its target epoch from the node while it leaves the node out. The router's y+ link is down, so it is unsafe in xy+ exactly when it counts the node as faulty, and a drain bit holds it in draining for up to 500 cycles after the rise.
+The ``removal_far`` and ``removal_flagged`` scenarios of ``tb_label_mesh`` check the rule of Sideband that a neighbor with no word of the target epoch kept from it counts as faulty when its last word advertises removal, whatever that word's epoch. The mesh is cut between x = 1 and x = 2 (x = 0 and x = 1 in 4D), the high-side neighbor of the router at (1,1,1) ((0,1,1,1) in 4D) completes its removal, and ``OVERRIDE`` writes on ports that a corner lacks step the two parts until the node runs eight epochs after the router. The link between them then rises. When bit 3 of the node's next epoch is set, its words are far at the router until the router has run its target. Otherwise the node falls behind and its words are flagged. Either way the router keeps no word of its target epoch from the node while it leaves the node out. The router's y+ link is down, so it is unsafe in xy+ exactly when it counts the node as faulty, and a drain bit holds it in draining for up to 500 cycles after the rise.
 
 The bench compares the router's labels, ``alive`` and ``usable`` with the model in its second cycle of draining with the node left out and in the cycle after its first run. In every cycle its own word of the route epoch, and every lookahead word that a neighbor has taken of it, must have the node's ``alive`` bit and ``usable`` bits clear (``removed_alive``). On a copy of the RTL without the rule all four tests fail that check. In 4D the y- neighbor has taken a word of the router's target with a count of 7 that shows the node alive (``label_4d_removal_far`` at cycle 10591, ``label_4d_removal_flagged`` at cycle 6540). In 3D ``label_3d_removal_far`` fails at cycle 11402, where the x- neighbor has taken a word of the router's target with a count of 8 that shows the node alive, and ``label_3d_removal_flagged`` fails at cycle 7083, in the router's own word while it drains.
 
-``label_3d_removal_flagged`` and ``label_4d_removal_flagged`` also fail with the rule and carry a mark. The node runs its own epochs while it leaves the router out as far, and between them its idle word has ``behind`` clear and an epoch that the router's target beats. The router then counts the node in its rounds as safe and not removed, because no word of the target is kept from it (Sideband), and its own word of the route epoch shows the node alive while it drains (cycle 7115 in 3D, 6589 in 4D). The check is named ``removed_counted`` when the node was counted in this way in that cycle or the four before it. Here the router's labels change with the node, so its count is cleared and it returns to labeling. By the specification's rules a router whose labels do not depend on the node would stay in draining with the node alive for as long as that idle word is the last one, after the node's removal is complete, which the argument of Node removal does not allow for.
+In ``label_3d_removal_flagged`` and ``label_4d_removal_flagged`` the node runs its own epochs while it leaves the router out as far, and between them its idle word has ``behind`` clear and an epoch that the router's target beats. The router then counts the node in its rounds with no word of the target kept, and only the removal flag of that last word keeps the node out of its own word of the route epoch. The check is named ``removed_counted`` when the node was counted in this way in that cycle or the four before it. With a label engine that counted such a neighbor as safe and not removed, both tests failed that check (cycle 7115 in 3D, 6589 in 4D).
+
+Lookahead words and flagged neighbors
+=====================================
+
+The label bench keeps every word received on a port since that end of the link rose. Two checks follow the lookahead word (``neighbor_word_o``) of every port in every cycle, and both are named ``lookahead_rule``:
+
+- A lookahead word that changes on a port in use must be the last word of the route epoch received with stable labels (or with the diameter minus one while draining), or the last stable word received, as of one of the cycles from the one before back to ``TakeCycles`` + 1 = 4 cycles before, or a word that was the port's lookahead word before.
+- A stable word received on a port must be the port's lookahead word within 4 cycles, unless a word of a route epoch of those cycles is. So a port comes into use on a neighbor's stable word of any epoch. Words received before the router has an epoch are not followed.
+
+The specification gives no latency from a received word to its lookahead word, so the 4 cycles are the bench's own. The bench does not check that a qualifying kept word of the route epoch is preferred to a later stable word of another epoch.
+
+A draining router that keeps no word of its target from a live neighbor that is flagged or whose last word advertises removal is compared with a reference once everything it counts has held still for 8 cycles (``flagged_labels``). The reference applies the PN rule, the ``usable`` masks with the dead-end term and the ``alive`` bits to what the router counts for each port: faulty for a link down, an ``OVERRIDE`` entry or a removal flag, the labels and masks of the kept word of the target, and for a flagged neighbor the labels and masks of the last stable word received on the port, or unsafe in every subnetwork when there is none. The comparison is skipped while a live neighbor is far or has sent no word since its link rose, because such a neighbor counts as safe with no word to take the dead-end term's hd bits from, and while a word of the target was received but is not the last word. That a change of a flagged neighbor's counted word clears the count and the round is not checked.
+
+The ``join_older_words`` scenario cuts the mesh between x = 1 and x = 2 (x = 0 and x = 1 in 4D). The high router next to the seam at y = 1, z = 1 (and w = 1) drains seven epochs ahead of its active one with its drain bit held while the rest of its part runs them, and the low part moves on to two epochs after that target. When the seam link between the two routers rises, the low end starts an epoch that is far for the high end, the high end sets ``behind``, and the low end leaves it out as flagged. Once the low end drains that way, its seam port must be in use with the high end's last stable word, of an epoch older than the low end's route epoch (``seam_lookahead``). The drain bit of the high end is then released, as when a packet that waited at the low end for the seam port has been ejected, and the mesh must settle.
+
+The ``flagged_pair`` and ``flagged_unsafe`` scenarios write ``OVERRIDE`` seven times at a router, toggling its z- entry, while the drain bits of one or two of its neighbors are held and every other router runs each epoch. The held neighbors drain seven epochs past their active one, so the eighth write starts an epoch that is far for them, and the router drains it with them left out as flagged. In ``flagged_pair`` the router is the interior one and its x+ and y+ neighbors are held, with every label safe. In ``flagged_unsafe`` the interior router is held with its x+ and y+ links down, so its words show it unsafe in xy+, and its y- neighbor, whose x- link is down too, is the router checked. That router is unsafe in xy+ only through the held router's lookahead word. Each test checks that its reference differs from counting the flagged neighbors unsafe in every subnetwork (``flagged_pair``) or safe in the labels (``flagged_unsafe``), and then compares the router's word as above.
 
 Output port testbench
 =====================

@@ -114,7 +114,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - A router inside a group of flagged routers can be unreachable for its neighbors, which drain while they leave the group out and sink packets for it with routing-failure records (design review G7). The stale lookahead word of a flagged port can also route a packet toward a node that became unsafe, where it is sunk one hop further (G3).
 - A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
-- A removed node that leaves a router out as far runs its own epochs, and between them its idle word has `behind` clear and an epoch older than the router's target. The router then counts the node in its rounds as safe and not removed, and its own word of the route epoch shows the node alive while it drains, after the node's removal is complete (design review E2; `label_3d_removal_flagged` and `label_4d_removal_flagged`, marked `removed_counted`). In those tests the router's labels change with the node, so it returns to labeling. A router whose labels do not depend on the node would stay in draining with the node alive, which the argument of Node removal does not allow for.
+- A router that drains while it leaves a flagged neighbor out takes that neighbor's `usable` bits from the port's lookahead word, but not its labels: where the lookahead word shows the neighbor unsafe, the router's own labels are built as if it were safe (`label_3d_flagged_unsafe_seed64` and `label_4d_flagged_unsafe_seed65`, marked `flagged_labels`). The router then advertises itself safe in a subnetwork where the neighbor's stable labels make it unsafe.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
