@@ -112,7 +112,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - Three or more parts of a mesh that join in a ring can wait on each other for good (design review K1), so no router of the ring runs again (`label_3d_join_ring`, marked `run_bound`). With the `behind` flag every seam router leaves both seam neighbors out of its rounds, but it does not run while it leaves the flagged one out, so the ring still hangs. Sideband bit 62 is now `behind`, so an earlier two-flag candidate rule no longer fits the word.
 - A router that drains while it leaves a flagged neighbor out counts that neighbor as safe in its own labels, and only its masks toward the neighbor follow the neighbor's last stable labels (design review H1). Where a fault beyond the flagged router makes the draining router unsafe, its labels are less unsafe than the fixpoint until the flagged router catches up, and a router further out can route a packet into it toward a hop it does not offer, where the packet is sunk. It needs a router held seven epochs ahead and several faults. No test builds the case.
 - A head's `epoch` is one of its receiver's own epochs, and the receiver compares it for equality with its active and target epochs. A head whose receiver has run sixteen or more epochs since that word can match one of them by wrapping and be honored with an old route (Heads and epochs). Nothing bounds the time a head can wait unsent at its sender.
-- A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
+- A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). No test or model run reaches the case.
 - A router does not run its target epoch while a head taken at its local input holds an output VC and waits unsent for credits, although Heads and epochs counts only heads not yet allocated as old-epoch heads. In `flagged_pair_reroute_3d` and `_4d` the x- neighbor of the router stays in draining for as long as the packet waits there with its credits withheld, so the test does not require that neighbor to run. Network input ports were not tried in this way.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
