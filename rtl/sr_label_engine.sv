@@ -48,16 +48,6 @@ module sr_label_engine
   typedef logic [MaxSubnets-1:0][1:0] labels_t;
   typedef logic [MaxSubnets-1:0][3:0] usable_t;
 
-  function automatic usable_t last_hd_bits();
-    usable_t bits;
-    bits = '0;
-    bits[2*LastPlane][UsableHdMinus:UsableHdPlus] = '1;
-    bits[2*LastPlane+1][UsableHdMinus:UsableHdPlus] = '1;
-    return bits;
-  endfunction
-
-  localparam usable_t LastHd = last_hd_bits();  // last plane's hd bits, read by the dead-end term
-
   // Serial comparison of 4-bit epochs, a is newer than b
   function automatic logic epoch_newer(sr_epoch_t a, sr_epoch_t b);
     sr_epoch_t distance;
@@ -350,7 +340,6 @@ module sr_label_engine
   logic [NumNetPorts-1:0] target_hit;
   logic [NumNetPorts-1:0] active_hit;
   logic [NumNetPorts-1:0] word_differs;
-  logic [NumNetPorts-1:0] look_differs;  // lookahead word of a flagged port changes
 
   for (genvar n = 0; n < NumNetPorts; n++) begin : g_match
     logic    kept_valid;
@@ -443,7 +432,7 @@ module sr_label_engine
       differs_q <= 1'b0;
     end else begin
       arrive_q  <= start_i ? '0 : target_hit;
-      differs_q <= !start_i && (|(word_differs | look_differs));
+      differs_q <= !start_i && (|word_differs);
     end
   end
 
@@ -814,25 +803,6 @@ module sr_label_engine
       end
     end
 
-    // Change of a flagged port's lookahead word, found in the cycle before it is written, so
-    // the count clears together with the masks built from the new word. Each candidate is
-    // compared with the held word first, and the epoch tests only pick the result.
-    logic [1:0] bank_moves;
-    logic       rx_moves;
-
-    for (genvar b = 0; b < 2; b++) begin : g_moves
-      assign bank_moves[b] = !look_valid_q[n] ||
-          (bank_word_q[b][n].label != look_word_q[n].label) ||
-          (((bank_word_q[b][n].usable ^ look_word_q[n].usable) & LastHd) != '0);
-    end
-
-    assign rx_moves = !look_valid_q[n] || (rx_word_q[n].label != look_word_q[n].label) ||
-        (((rx_word_q[n].usable ^ look_word_q[n].usable) & LastHd) != '0);
-
-    assign look_differs[n] = flagged[n] && link_up_i[n] &&
-        (route_final[n] ? (final_hit[0] ? bank_moves[0] : bank_moves[1]) :
-                          (rx_new_q[n] && rx_stable[n] && rx_moves));
-
     always_comb begin
       if (route_match[0]) neighbor_word_o[n] = pick[0];
       else if (route_match[1]) neighbor_word_o[n] = pick[1];
@@ -1150,19 +1120,6 @@ module sr_label_engine
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flagged[n] && draining && link_up_i[n] && look_valid_q[n] |->
         neighbor_word_o[n] == look_word_q[n]);
-
-    // A change of the labels or last-plane hd bits the masks of a flagged port read, or its
-    // first lookahead word, clears the count with the masks built from it
-    FlaggedLookChangeClearsCount :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-        flagged[n] && !start_i
-    ) && !start_i && look_valid_q[n] && (!$past(
-        look_valid_q[n]
-    ) || (look_word_q[n].label != $past(
-        look_word_q[n].label
-    )) || (((look_word_q[n].usable ^ $past(
-        look_word_q[n].usable
-    )) & LastHd) != '0)) |=> ##1 count_q == '0);
 
     // Removal comes from the kept word of the target, or else from the last word received
     RemovalFromLastWord :

@@ -1324,7 +1324,7 @@ module tb_label_mesh
           longint g;
           g = gen_of(w.epoch);
           // A router that was cut off numbers its own epochs, so its words are not claims on the mesh's
-          if (!was_alone[n] && gen_declared.exists(g) && gen_declared[g] < cycle &&
+          if (!was_alone[n] && gen_declared.exists(g) && gen_declared[g] < cycle && !leaves_flagged_out(n) &&
               (!word_claimed[n].exists(g) || word_claimed[n][g] != w.label)) begin
             word_claimed[n][g] = w.label;
             add_claim(ClaimWord, n, g, w.label);
@@ -1345,12 +1345,25 @@ module tb_label_mesh
       claims.push_back(c);
     endfunction
 
-    // Labels declared stable are the last ones the router advertised for the epoch
+    // A live port whose last word is flagged and beaten by the target is left out, and the
+    // router's labels count it as safe until it catches up
+    function bit leaves_flagged_out(int unsigned n);
+      for (int unsigned p = 1; p <= NumNetPorts; p++) begin
+        if (!has_port(n, p) || !end_up[n][p-1] || !rx_fresh[n][p-1]) continue;
+        if (rx_word[n][p-1].behind && beats_epoch(epoch_state[n].target, rx_word[n][p-1].epoch)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Labels declared stable are the last ones the router advertised for the epoch. While a
+    // flagged neighbor is left out they can be less unsafe than the fixpoint, and only the
+    // labels the router runs with are judged.
     function void declare(int unsigned n);
       longint g;
       g = gen_of(epoch_state[n].target);
       if (!gen_declared.exists(g)) gen_declared[g] = cycle;
       if (was_alone[n] || adv_at[n] < 0 || adv_word[n].epoch != epoch_state[n].target) return;
+      if (leaves_flagged_out(n)) return;
       add_claim(ClaimDeclared, n, g, adv_word[n].label);
     endfunction
 
