@@ -682,7 +682,7 @@ Row G4 (the ``alive`` sentence of Sideband) and G8 (sentences and assertions sti
 Review of lookahead words of any epoch and head epochs by equality
 ==================================================================
 
-Three cases were left by the rules above: a packet for a healthy node sunk by a router that drains with two flagged neighbors left out (G7, with G3 one hop further), a join over two links that hangs at the winning end (G1), and a removed node counted as alive by a router ahead of it (E2). We proposed three changes: a stable word of any epoch becomes a lookahead word, a flagged neighbor counts with the labels of its lookahead word, and a neighbor's removal flag is taken from its last word when no word of the target is kept. One reviewer with no part in the proposal read the requirements, the plan, the specification and the earlier rows and worked the cases by hand. The reviewer read no RTL and ran no model. The reviewer found the three cases closed by the proposal as written and the faults below, which were fixed before the RTL was written.
+Three cases were left by the rules above: a packet for a healthy node sunk by a router that drains with two flagged neighbors left out (G7, with G3 one hop further), a join over two links that hangs at the winning end (G1), and a removed node counted as alive by a router ahead of it (E2). We proposed three changes: a stable word of any epoch becomes a lookahead word, a flagged neighbor counts with the labels of its lookahead word, and a neighbor's removal flag is taken from its last word when no word of the target is kept. One reviewer with no part in the proposal read the requirements, the plan, the specification and the earlier rows and worked the cases by hand. The reviewer read no RTL and ran no model. The reviewer found the three cases closed by the proposal as written and the faults below, which were fixed before the RTL was written. Row H4 was found afterwards by the protocol model.
 
 .. list-table::
    :header-rows: 1
@@ -697,7 +697,7 @@ Three cases were left by the rules above: a packet for a healthy node sunk by a 
      - In the 4x4x4 mesh with (1,3,1), (2,2,1) and (3,2,1) faulty, ``OVERRIDE`` at (1,1,1) names its x+ neighbor in the seventh epoch, so (1,1,1), (2,1,1) and (3,1,1) are unsafe in xy+ there, and the eighth write clears it. (2,1,1) and (3,1,1) are held seven ahead and flagged. Counted with their lookahead labels, they keep (1,1,1) unsafe, and once they catch up the three hold each other unsafe through words of the new epoch, so every router runs it with labels that differ from the fixpoint and packets through (1,1,1) are sunk.
      - serious
      - A flagged neighbor counts as safe in the router's own labels, which are formed from scratch. Only the router's ``usable`` bits toward it and the dead-end term on its port follow its lookahead word, and they are clear while the port has none (Sideband, Joining parts).
-     - Label bench flagged-neighbor tests, ``flagged_pair_reroute_3d``, ``flagged_pair_reroute_4d``, assertions ``FlaggedSafeInLabels`` and ``FlaggedMasksFromLookahead``.
+     - ``label_3d_flagged_unsafe_seed64``, ``label_4d_flagged_unsafe_seed65``, ``label_3d_flagged_pair_seed62``, ``label_4d_flagged_pair_seed63``, ``flagged_pair_reroute_3d``, ``flagged_pair_reroute_4d``, assertions ``FlaggedSafeInLabels`` and ``FlaggedMasksFromLookahead``.
    * - H2
      - Parts at epochs 8 and 0 join. The winning end takes the losing end's stable word of 0 as a lookahead word and routes a head with epoch 0, which waits unsent while the losing router runs 2 and 9. At its receiver 0 is then seven epochs newer than 9 by serial arithmetic, so the head is neither re-routed nor counted by the drain, and its route of epoch 0 is honored after the router runs 9 (row K2 again).
      - serious
@@ -708,5 +708,10 @@ Three cases were left by the rules above: a packet for a healthy node sunk by a 
      - minor
      - The removal flag comes from the kept word of the target or from the last word, never from a lookahead word (Sideband).
      - ``label_3d_removal_flagged``, ``label_4d_removal_flagged``, assertion ``RemovalFromLastWord``.
+   * - H4
+     - The proposal also cleared the stability count when the lookahead word of a flagged port changed. That word is the neighbor's kept word of the active epoch while the router labels and its last stable word while it drains, so when the two differ every entry to draining clears the count and sends the router back to labeling. In the message model, (1,0,0) of the 2x2x3 mesh then never stays in draining, its re-routes wait, and the held router beside it is never released.
+     - serious
+     - A change of a flagged port's lookahead word changes only the masks toward it and clears no count (Joining parts).
+     - ``sr_epoch_messages`` flagged relabel run in ``make model``.
 
 The reviewer also found sound: the three cases close on both builds with the rules above; a flagged router sees the router that leaves it out as far once its words settle, so its labels do not read that router's; the count cleared by a change of a flagged port's lookahead word cannot livelock; a node whose removal is cleared counts as alive from its next word; the completion argument of Node removal holds with the removal flag taken from the last word; and no wait of rows B1, E1 or G1 comes back. Not checked: the RTL, the models, the 3,000-cycle bound in numbers, rings of parts (K1), joins over three or more links, ordered flows and the epoch-change indication.

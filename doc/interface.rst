@@ -377,7 +377,7 @@ A stable word of any epoch describes final labels of one of the neighbor's own e
 
 A router uses a network port only while it has a lookahead word for it, because the lookahead route for that neighbor needs the neighbor's masks. Once a port has a lookahead word it has one until its link goes down, so a port in use stays in use while its link is up. After a link comes up, the port is in use once the neighbor advertises stable labels of any epoch, or the router drains the epoch that the neighbor labels. The same holds for each head. A candidate whose port was not in use in the cycle before the head was decoded or re-routed, or in the cycle after, in which its next-hop routes are computed, counts as down for that head until its next re-route, even once the port is in use, because its lookahead route for that port was computed without the neighbor's masks. A head whose every candidate is down in this sense waits and is re-routed as in Heads and epochs.
 
-Labeling works in rounds. A round ends in the first cycle in which, on every port whose ``link_up_i`` was high in the cycle before, a word of the target epoch has been received since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one (a live neighbor with no kept word of the target epoch counts as zero), and the diameter. A port is left out of both when its last word is far, or when that word has ``behind`` set and an epoch that the router's target beats (see Joining parts). A router whose every live neighbor is left out ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, in the labels or those hd bits of the lookahead word of a port left out as flagged, in a neighbor's removal flag taken from its last word, or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
+Labeling works in rounds. A round ends in the first cycle in which, on every port whose ``link_up_i`` was high in the cycle before, a word of the target epoch has been received since the last round ended, and a router with no live link ends a round every cycle. At the end of a round the stability count becomes the smallest of the count plus one, the lowest count kept from a live neighbor plus one (a live neighbor with no kept word of the target epoch counts as zero), and the diameter. A port is left out of both when its last word is far, or when that word has ``behind`` set and an epoch that the router's target beats (see Joining parts). A router whose every live neighbor is left out ends a round every cycle, as a router with no live link does. A change in a kept neighbor label or removal flag, in a kept neighbor's hd bits of the last plane's ``usable`` masks, in whether a neighbor counts as faulty (its removal flag taken from its last word included), or in the router's own shadow labels, clears the count and the round. Words kept at the start of an epoch count for the labels but not for the first round.
 
 Pipeline and latency
 ====================
@@ -457,7 +457,7 @@ The flag ends a wait that would otherwise close a cycle. A router with a far nei
 
 The neighbor needs only the flagged router's run, and the flagged router needs only the neighbor's stable words. The flagged router's drain can still wait on the neighbor's buffers, when an old-epoch head queues behind a worm that waits for credits from the neighbor. A head at the neighbor that waits for a re-route, which labeling defers to draining, would then hold both routers. The neighbor therefore drains while it leaves the flagged router out, and only its run waits. The heads the neighbor sends to the flagged router carry the epoch of the flagged router's word they were routed from, one of its own, and the flagged router honors, drains or re-routes them by that epoch (see Heads and epochs). The heads the flagged router sends to the neighbor carry the neighbor's far epoch, which is the neighbor's own. The neighbor does not run while it leaves the flagged router out, so every epoch it runs was labeled with the flagged router's word of that epoch, and Node removal rests on this.
 
-While the neighbor drains with the flagged router left out, its labels count that router as safe, as labeling from scratch does, so they only rise toward the fixpoint once the router catches up. A flagged router's own labels never serve as input to the neighbor's labels, because the flagged router's labels can rest on the neighbor's earlier ones, and two routers that fed each other's unsafe labels across epochs could keep a pair unsafe after the fault behind it was gone. The neighbor's ``usable`` bits toward the flagged router do come from the flagged router's lookahead word, so the hops it offers into that router agree with the masks the next-hop route is made from, and a destination behind a flagged router stays reachable through it. The neighbor's own labels can then be less unsafe than the fixpoint where a fault beyond the flagged router makes the neighbor unsafe, and until the run a router further out can route a packet into the neighbor toward a hop it does not offer. Routers further out relabel by the rule of Epoch phases when the neighbor's labels of the epoch change.
+While the neighbor drains with the flagged router left out, its labels count that router as safe, as labeling from scratch does, so they only rise toward the fixpoint once the router catches up. A flagged router's own labels never serve as input to the neighbor's labels, because the flagged router's labels can rest on the neighbor's earlier ones, and two routers that fed each other's unsafe labels across epochs could keep a pair unsafe after the fault behind it was gone. The neighbor's ``usable`` bits toward the flagged router do come from the flagged router's lookahead word, so the hops it offers into that router agree with the masks the next-hop route is made from, and a destination behind a flagged router stays reachable through it. The neighbor's own labels can then be less unsafe than the fixpoint where a fault beyond the flagged router makes the neighbor unsafe, and until the run a router further out can route a packet into the neighbor toward a hop it does not offer. A change of the flagged router's lookahead word changes only those masks and clears no stability count, because the lookahead word of a flagged port is its kept word of the active epoch while the neighbor labels and its last stable word while the neighbor drains, and a count cleared on every such change would keep the neighbor from draining. Routers further out relabel by the rule of Epoch phases when the neighbor's labels of the epoch change.
 
 A far epoch exactly eight after ``target`` is not newer than ``target``, so such a word starts ``target + 1`` where it can, and the router then labels with its neighbor in the usual way. A router whose target is already seven ahead cannot step. Its far neighbor's stable words are its lookahead words for that port, as any stable word is, so a head waiting for the port is allocated and the old-epoch head behind it reaches the front.
 
