@@ -1345,12 +1345,14 @@ module tb_label_mesh
       claims.push_back(c);
     endfunction
 
-    // A live port whose last word is flagged and beaten by the target is left out, and the
-    // router's labels count it as safe until it catches up
+    // A live neighbor whose last word is of an epoch the target beats, flagged and left out or
+    // still catching up, counts as safe in the router's labels until its word of the target
+    // comes, so labels shown meanwhile are not judged
     function bit leaves_flagged_out(int unsigned n);
+      if (epoch_state[n].phase == EpochIdle) return 0;
       for (int unsigned p = 1; p <= NumNetPorts; p++) begin
         if (!has_port(n, p) || !end_up[n][p-1] || !rx_fresh[n][p-1]) continue;
-        if (rx_word[n][p-1].behind && beats_epoch(epoch_state[n].target, rx_word[n][p-1].epoch)) return 1;
+        if (beats_epoch(epoch_state[n].target, rx_word[n][p-1].epoch)) return 1;
       end
       return 0;
     endfunction

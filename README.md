@@ -113,15 +113,15 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - A router that drains while it leaves a flagged neighbor out counts that neighbor as safe in its own labels, and only its masks toward the neighbor follow the neighbor's last stable labels (design review H1). Where a fault beyond the flagged router makes the draining router unsafe, its labels are less unsafe than the fixpoint until the flagged router catches up, and a router further out can route a packet into it toward a hop it does not offer, where the packet is sunk. It needs a router held seven epochs ahead and several faults. No test builds the case.
 - A head's `epoch` is one of its receiver's own epochs, and the receiver compares it for equality with its active and target epochs. A head whose receiver has run sixteen or more epochs since that word can match one of them by wrapping and be honored with an old route (Heads and epochs). Nothing bounds the time a head can wait unsent at its sender.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). No test or model run reaches the case.
-- A router does not run its target epoch while a head taken at its local input holds an output VC and waits unsent for credits, although Heads and epochs counts only heads not yet allocated as old-epoch heads. In `flagged_pair_reroute_3d` and `_4d` the x- neighbor of the router stays in draining for as long as the packet waits there with its credits withheld, so the test does not require that neighbor to run. Network input ports were not tried in this way.
+- A router does not run its target epoch while a head that holds an output VC waits unsent for credits, although Heads and epochs counts only heads not yet allocated as old-epoch heads. The input buffer sets the old bit of every held head when `target` changes, a head already allocated included, and clears it only at an allocation or a re-route. In `flagged_pair_reroute_3d` and `_4d` the x- neighbor of the router stays in draining for as long as the packet waits there with its credits withheld, so the test does not require that neighbor to run. A drain can thus wait on the credits of a downstream router.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
 - `ip3d_x_cut_queue_seed1`, `ip3d_y_cut_queue_seed2` and `ip4d_w_cut_queue_seed3` fail their own check that the cut-record guard held a worm back (marked `guard_reach`). With the records counted as Fault records states (the one on offer has left the queue), no round of the scenario has a worm to hold back while two records wait behind the one on offer (design review E12). Every cut record is offered with its fields and none is lost.
-- The mesh monitor holds every label set that an epoch number can have (a held trigger's change, each way in which the neighbors of a group of flagged routers can count them), each computed by the reference model, and accepts a next-hop route that matches any of them. In the link flap burst and join tests these sets pile up (up to 72 for one epoch in `link_flap_burst_3d` and 87 in `mesh_join_9`), so the check there is looser than in the other fault tests. Where more than 64 ways arise at once (8,192 in `mesh_join_9`, with 13 routers left out within 14 cycles of their links coming up), the monitor makes sets for the first 64 only, so it can refuse a route that the specification allows, though it never accepts one more. The time after which a trigger counts as held (8 cycles) was taken from runs, and the 14 cycles after which a port has the lookahead word of a flagged neighbor were chosen from the link latency, neither from the specification. The monitor is not told about `OVERRIDE` writes.
+- The mesh monitor holds every label set that an epoch number can have (a held trigger's change, each way in which the neighbors of a group of flagged routers can count them), each computed by the reference model, and accepts a next-hop route that matches any of them. Its sets count a left-out flagged router with the labels of its lookahead word in its neighbors' labels as well as in their masks, where the specification counts it as safe in the labels, so in that state its check is not exactly the specification's. The flagged tests passed with it, and it has not been brought in line. In the link flap burst and join tests these sets pile up (up to 72 for one epoch in `link_flap_burst_3d` and 87 in `mesh_join_9`), so the check there is looser than in the other fault tests. Where more than 64 ways arise at once (8,192 in `mesh_join_9`, with 13 routers left out within 14 cycles of their links coming up), the monitor makes sets for the first 64 only, so it can refuse a route that the specification allows, though it never accepts one more. The time after which a trigger counts as held (8 cycles) was taken from runs, and the 14 cycles after which a port has the lookahead word of a flagged neighbor were chosen from the link latency, neither from the specification. The monitor is not told about `OVERRIDE` writes.
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered. The proof counts from the cycle after the input VC sees the target's mask of alive neighbors, the second or third cycle of draining, while the specification counts from the first.
 - Five units miss timing after `make pnr` (table above), and the other six pass. The label engine, the output port and the VC allocator miss after two timing changes each. The input port and the local input were laid out on the version before this one and again on this one, with no change aimed at their timing, and miss by about the same amounts both times. The second timing changes keep every port's value in every cycle. They were checked by the unit tests, the unit's proof where one exists, and a comparison with the old unit that is not committed: a Yosys equivalence proof for the output port, random co-simulation for the label engine and the VC allocator, and a proof with a four-entry record queue for the reconfiguration controller, which now passes. The output port misses by 4.0 ps at the WC corner, from `alloc_i` to `ovc_free_o`, a path of four cells in 0.05 of the period. The label engine misses by 263.8 ps at the WC corner, from `epoch_i` through the route epoch compare to `neighbor_word_o`, and by 43.7 ps at the BC corner, from `link_up_i` to `neighbor_word_o`. An input at 0.15 or a pin at 0.25 of the period leaves 94 to 281 ps to a label output due at 0.30, which no RTL change inside the unit can meet. The input port misses by 295.4 ps at the WC corner and 36.6 ps at the BC corner, and the local input by 284.0 and 30.8 ps, all from `epoch_i` to `sa_req_o`. Only the phase bits of `epoch_i` reach `sa_req_o`, through 13 levels of generic gates, and the signal arrives at 0.15 of the period for an output due at 0.25, so 187.5 ps remain. The input port also misses reset recovery by 81.6 ps at the WC corner, through the flow's buffer chain on `rst_ni` to the input buffer's control registers, which the local input now meets. A change of the input VC request (registered front-slot control bits and per-candidate port flags) was written and tested on the version before this one, estimated from gate delays, not measured, to leave about 190 to 210 ps at the WC corner, and not kept. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o` (0.40 of the period against about 1,170 ps of logic). A matrix form of its arbiters reached -27.9 ps at floorplan with 2.5 times the cells, and its layout failed in global routing with congestion at 40% utilization, so it is not in this version. Closing the input-to-output paths of the label engine, the input ports and the VC allocator needs a change of the port budgets or of the pipeline.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
-- `make gate` passes its reset check from X in Icarus on the 3D netlist of this version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
+- `make gate` passes its reset check from X in Icarus on the 3D netlist of an earlier version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
