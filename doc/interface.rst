@@ -609,35 +609,49 @@ Several output ports that fall within a few cycles can catch more unsent tails o
 Protocol model
 --------------
 
-Two rumur models are run by ``make model``, outside CI, one after the other on two threads. Each run must finish within five minutes, so both are cut down. The figures below are from ``make model``. Its times were taken on a shared machine under load.
+Two rumur models are run by ``make model``, outside CI, one after the other on two threads. The message model is run twice, over its start modes 0 to 13, which must hold every property, and over mode 14, the flagged relabel run, which is a known issue (below). Each run must finish within five minutes, so both models are cut down. The figures below are from ``make model``. Its times were taken on a shared machine under load.
 
-===========================  =========================================================================  ========  ======  ========
-model                        size and scope                                                              states    time    result
-===========================  =========================================================================  ========  ======  ========
-``sr_epoch_messages``        2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        74,259    109 s   no error
-                             two parts 8 or 9 epochs apart joined by one link, a fault and the
-                             link back up at a router seven ahead whose drain is held, or a
-                             removal at a router seven ahead whose drain is held
-``sr_epoch_pipeline``        one corner router, one subnetwork, read stage and write stage              221,305   145 s   no error
-===========================  =========================================================================  ========  ======  ========
+==================================  =========================================================================  ========  ======  ============================
+model                               size and scope                                                             states    time    result
+==================================  =========================================================================  ========  ======  ============================
+``sr_epoch_messages``, modes 0-13   2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        76,993    89 s    no error
+                                    two parts 8 or 9 epochs apart joined by one link, two parts joined by
+                                    two links with the losing seam router held seven ahead, a fault and the
+                                    link back up at a router seven ahead whose drain is held, a removal at a
+                                    router seven ahead whose drain is held, a router draining with two
+                                    flagged neighbors, and a removed node that leaves its neighbor out as far
+``sr_epoch_messages``, mode 14      the flagged relabel run                                                    310       0 s     settle bound fails (known)
+``sr_epoch_pipeline``               one corner router, one subnetwork, read stage and write stage              221,305   139 s   no error
+==================================  =========================================================================  ========  ======  ============================
 
-The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It also checks that every forwarded head carries an epoch that is not newer than the target of its receiver, so the receiver can order it against its own, and that no head enters a removed node once its removal is complete. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1), removals of those nodes and, in the removal run, the removal of (1,1,2). The far end sees a change 0, 1, 4 or 12 cycles late.
+The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It also checks that every forwarded head carries an epoch that is not newer than the target of its receiver, so the receiver can order it against its own, that no head enters a removed node once its removal is complete, that a removed node's ``alive`` bit is clear in every neighbor's word of the route epoch from its completion on, and that no head whose destination is reachable over live links is sunk. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1), removals of those nodes and, in the removal runs, the removals of (1,1,2) and (0,0,0). The far end sees a change 0, 1, 4 or 12 cycles late.
 
-Heads are counts at their routers and carry no route, except the one head of the removal run. In the fault and join runs one head moves across one link, the held runs also move the head that waits for the held port, and the removal run moves its head across two links. A move allocates, sends and delivers the head in one cycle, so no flit is ever on a link or in an output register, and no head waits unsent after its allocation while its receiver moves on (see Heads and epochs). Lookahead words are modeled only on the ports where heads move:
+Heads are counts at their routers and carry no route, except the heads of the removal runs and of the flagged run. In the fault and join runs one head moves across one link, the held runs also move the head that waits for the held port, the removal runs move their head across two links, and the flagged run moves its head across one. A move allocates, sends and delivers the head in one cycle, so no flit is ever on a link or in an output register, and no head waits unsent after its allocation while its receiver moves on (see Heads and epochs). The model has no finite buffers. A drain held by a worm that waits for credits is a hold on the router's run, which ends when the head that the worm waits behind moves, when a named router drains, or as an outside event.
+
+Lookahead words are kept on every port, because a flagged neighbor is counted with its lookahead word. The lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels, whatever its epoch. The neighbor's present word replaces it in every cycle in which that word shows stable labels and the first rule does not apply, which stands for its refresh. Heads move only on these ports:
 
 - every port of (0,0,1) and (0,1,1) in the fault and join runs,
-- the seam port of (0,0,0) in the held join run and the z+ port of (0,1,1) in the seven-ahead runs,
-- the y+ port of (0,0,2) and the x+ port of (0,1,2), on the path of the head in the removal run.
+- the seam port of (0,0,0) in the held join run, the seam port of (0,0,1) in the two-link join run and the z+ port of (0,1,1) in the seven-ahead runs,
+- the y+ port of (0,0,2) and the x+ port of (0,1,2) in the first removal run, and the x- port of (1,0,1) and the z- port of (0,0,1) in the second, on the path of the head,
+- the x+ and y+ ports of (0,0,1) in the flagged run.
 
-On such a port the lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels and was far, of the route epoch or of a newer one when it arrived. The last stable word is judged again in every cycle, which stands for its refresh. A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The model keeps a removal flag with the kept words of the active and the target epoch, so a neighbor counts as not removed in an epoch until its word of that epoch is kept. An ``alive`` bit is otherwise set while the link is up. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode. A router that leaves a flagged neighbor out enters draining when its count reaches the diameter, and only its run waits. The model lets it run as soon as no port is left out as flagged, without the round that Joining parts asks for after the port is counted again, and it has no finite buffers, so it cannot show the wait through full buffers that the run hold answers.
+A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The active word keeps the ``alive`` bits its epoch was run with while the link is up. In the target word a neighbor counts as removed when its kept word of the target advertises removal, or when no word of the target is kept from it and the last word received advertises removal, whatever that word's epoch. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode. A flagged neighbor with no kept word of the target counts with the labels of its lookahead word, and as unsafe in every subnetwork while it has none. A change in the labels or the removal flag of that word clears the count and the round. A router that leaves a flagged neighbor out enters draining when its count reaches the diameter, and it runs only after a round has ended with every flagged port counted again.
 
-The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Joins over several links, rings of three or more parts, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out.
+The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Rings of three or more parts, joins over more than two links, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out.
+
+The two-link join run starts with the z = 0 layer cut off and idle two epochs behind the rest, except (0,0,0), which drains the layer's epoch seven after its active one. Its drain is held by a worm that it sent over (1,0,0) and the link from (1,0,0) to (1,0,1), and that waits at (0,0,1) behind a head for (0,0,0). The hold ends once that head has crossed the seam link into (0,0,0). The two events bring back the seam link from (0,0,0) to (0,0,1) and the link from (1,0,0) to (1,0,1), in either order and in any cycles, each seen 0 or 1 cycle late at the far end. The winning epoch is far for (0,0,0), so it sets ``behind`` and its neighbors leave it out as flagged. The head crosses on the stable words of the losing target, with that epoch, and (0,0,0) then drains, runs and joins. The run checks the properties of the join runs.
 
 The seven-ahead runs start with (0,1,1) labeling an epoch seven after its active one from scratch while every other router runs the epoch before it, or the epoch five or six after it. A head at (0,1,1) waits for the z+ port, and an old-epoch head behind it holds the drain. The waiting head leaves once the z+ link has fallen and the port is in use again, and it enters the z+ neighbor with the epoch of the port's lookahead word. The two events are the fall of that link, in any cycle and seen 0, 1, 4 or 12 cycles late at the far end, and its rise, seen 0 or 1 cycle late. These runs check the same properties as the join runs, with the bound of 200 cycles. With the rest at the epoch six after the target, the fault and the link back up take the z+ neighbor to eight after that target, where (0,1,1) cannot step. Its z+ port then comes into use on the neighbor's stable far words, and the head carries the neighbor's own epoch across. The last join run is the first one, with the z = 0 layer 8 epochs after the rest, and a head at (0,0,0) that waits in the same way for the seam port. The seam trigger puts the winning epoch exactly eight after the losing target there, so the losing router must step before it can drain. In these runs the labels are compared with the fixpoint only once every router has settled.
 
-The removal run starts with (1,1,2) draining an epoch seven after its active one, with its removal command set and its drain held, while every other router has run that epoch with (1,1,2) removed. No label of the mesh depends on (1,1,2), so its catching up starts no relabel. The two events, in either order, are the fall of the link from (0,0,1) to (1,0,1), seen 0, 1, 4 or 12 cycles late at the far end, and the end of the hold. The fall starts an epoch that is far for (1,1,2), which then sets ``behind``, and its neighbor (0,1,2) leaves it out of its rounds. In any cycle in which the lookahead word of (0,0,2) for (0,1,2) shows (1,1,2) alive, (0,0,2) can route one head for (1,1,2) over (0,1,2), and it sends the head in any later cycle. At (0,1,2) the head is re-routed by the rules of Heads and epochs and is dropped once a re-route no longer names (1,1,2). The run checks the properties of the join runs and that no head enters (1,1,2) once its removal is complete.
+The flagged run starts with (1,0,1) and (0,1,1) draining an epoch seven after their active one with their drains held, while every other router has run that epoch. The two events, in either order, are the rise of the link from (0,0,1) to (0,0,2), seen 0 or 1 cycle late at the far end, and the end of both holds. The rise starts an epoch that is far for both held routers, so (0,0,1) and their other neighbors leave them out as flagged. In any cycle a head for (1,1,1), routed from the word of (0,0,1) of the epoch before its active one, reaches (0,0,1). The model has no route computation, and the head is routed by the one decision that can fail. At (0,0,1) it is re-routed in draining or idle from the router's own word of the route epoch, in the xy+ subnetwork, and again in every such cycle while its candidate is down. It is offered x+ when that ``usable`` bit is set, y+ when only the y+ bit is set, because (0,1,1) has no escape in that network (Route function, step 6), and with neither it is sunk. At (1,0,1) or (0,1,1) the destination is one hop away over a live link, so that route cannot fail, and the head is counted there as arrived. The run checks the properties of the join runs and that the head is not sunk while (1,1,1) is reachable over live links.
+
+The first removal run starts with (1,1,2) draining an epoch seven after its active one, with its removal command set and its drain held, while every other router has run that epoch with (1,1,2) removed. No label of the mesh depends on (1,1,2), so its catching up starts no relabel. The two events, in either order, are the fall of the link from (0,0,1) to (1,0,1), seen 0, 1, 4 or 12 cycles late at the far end, and the end of the hold. The fall starts an epoch that is far for (1,1,2), which then sets ``behind``, and its neighbor (0,1,2) leaves it out of its rounds. A head for (1,1,2), routed before the removal from a word of (0,1,2) that showed it alive, waits at (0,0,2) and is sent to (0,1,2) in any cycle in which that port can be used. At (0,1,2) the head is re-routed by the rules of Heads and epochs and is dropped once a re-route no longer names (1,1,2).
+
+The second removal run is the first join run with (0,0,0) removed, its removal complete in the z = 0 layer before the link to (0,0,1) comes up. (0,0,0) loses the join, leaves (0,0,1) out as far and runs its own epochs, and between them its idle word has ``behind`` clear and an epoch older than the target of (0,0,1). In any cycle in which the lookahead word of (1,0,1) for (0,0,1) shows (0,0,0) alive, (1,0,1) can route one head for (0,0,0) over (0,0,1). Both removal runs check the properties of the join runs and that no head enters the removed node and no neighbor's word of the route epoch shows it alive once its removal is complete.
 
 The model takes a removal as complete in the first cycle in which the node is idle in an epoch started while the command was set, holds no trigger and no head, sees every link in its present state, and has received from every live neighbor a word of its active epoch sent in idle, that is with a ``settled`` count of at least 1. It leaves out ``toward``, the output ports, the eject queues and the records, because no flit is ever on a link in the model, and it counts a word in the cycle it is received rather than two cycles later. The fault run checks the same property for removals of (0,0,1) and (0,1,1), but each of them holds a head at the start and the run moves only one head, so no head can enter a removed node there after it is empty.
+
+The flagged relabel run fails, and ``make model`` lists it as a known issue. It starts with (0,0,0) draining an epoch six after its active one, with its drain held until (1,0,0) drains, because a worm of (0,0,0) waits behind a head at (1,0,0) that needs a re-route. The rest has run that epoch. The z+ link of (0,0,0) falls, seen 0, 1, 4 or 12 cycles late, which starts an epoch in which (0,0,0) is unsafe in zy+, and (0,0,0) drains it, seven ahead. In any later cycle the z+ link of (1,0,0) falls, which starts an epoch that is far for (0,0,0), so (1,0,0) leaves it out as flagged. While (1,0,0) labels, its route epoch is its active one, its kept word of (0,0,0) of that epoch shows stable labels with (0,0,0) safe, and it counts (0,0,0) with that word. When its count reaches the diameter it drains, its route epoch becomes the target, of which it keeps no word of (0,0,0), and the lookahead word becomes the last stable word, of the epoch (0,0,0) drains, with (0,0,0) unsafe in zy+. That change clears the count, the router labels again and the word changes back, though its own labels never change. (1,0,0) never stays in draining, so (0,0,0) never runs and the settle bound fails 200 cycles after the second fall. The model takes the neighbor's stable word again in every cycle. With a refresh every ``RefreshPeriod`` cycles, the router drains until the next refresh of that word and then labels again.
 
 The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 

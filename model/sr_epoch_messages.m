@@ -9,6 +9,8 @@ const
   HALF: 8;
   START_EPOCH: 14;      -- wraps during the run
   EVENTS: 2;            -- outside events of a run, such as a fault and the link back up
+  FIRST_MODE: 0;        -- runs checked, see START
+  LAST_MODE: 14;
   MOVES: 1;             -- head forwards between routers
   MAX_HEADS: 3;         -- one more for the head that leaves a held port
   LOG_SIZE: 4;
@@ -46,6 +48,8 @@ type
 
   Look: record                        -- a lookahead word
     epoch: Epoch;
+    unsafe: Labels;
+    removed: boolean;
     node_alive: boolean;
   end;
 
@@ -62,18 +66,23 @@ type
     kept_active: array [Port] of Labels;
     neighbor_removed: array [Port] of boolean;  -- in the kept word of the target
     active_removed: array [Port] of boolean;    -- in the kept word of the active epoch
+    last_removed: array [Port] of boolean;      -- in the last word received, undefined before one
+    run_alive: array [Port] of boolean;         -- alive bit of the active word as the epoch ran
     pending: array [Port] of boolean;
     link_up: array [Port] of boolean;
     old_heads: Heads;                 -- drain count
     new_heads: Heads;
     parked: boolean;                  -- head whose only port is down
+    held: boolean;                    -- drain held by a worm that waits elsewhere
     deferred: boolean;                -- trigger held until a target seven ahead runs
     far: array [Port] of Epoch;       -- far word heard on the port, else undefined
     behind_word: array [Port] of Epoch;  -- epoch of a flagged word heard on the port, else undefined
     flagged: boolean;                 -- behind flag of the last word built
-    look: array [Port] of Look;       -- lookahead word by the second rule, watched ports only
+    flag_seen: boolean;               -- a port was left out as flagged since the last round ended
+    look: array [Port] of Look;       -- lookahead word by the second rule
     recent: array [Port] of Look;     -- last word on the port when it showed stable labels
     kept_look: array [Port] of Look;  -- kept word of the active epoch when it shows stable labels
+    counted: array [Port] of Look;    -- lookahead word a flagged port is counted with
     heard: array [Port] of Epoch;     -- epoch of the last settled word, removed routers only
     removal_epoch: Epoch;             -- first epoch started with the removal command set
     complete: boolean;                -- removal complete
@@ -89,9 +98,9 @@ type
 
   LabelMap: array [Node] of Labels;
 
-  LinkSite: 0..4;       -- site 4 only during a join
+  LinkSite: 0..6;       -- site 4 only during a join, sites 5 and 6 only in their own runs
   Skew: 0..3;
-  Mode: 0..10;
+  Mode: 0..14;
 
 -- STATE
 var
@@ -113,16 +122,21 @@ var
   ahead_run: boolean;                             -- a router seven ahead drains on a held port
   removal_run: boolean;                           -- the router seven ahead is being removed
   mode: Mode;
-  hold_node: Node;                                -- drain held there, else undefined
-  hold_port: Port;                                -- head waiting there, undefined when the hold ends as an event
-  hold_fallen: boolean;                           -- the held port's link has fallen
+  hold_node: Node;                                -- hold that the waiting head ends, else undefined
+  wait_node: Node;                                -- head waiting for a port there, else undefined
+  hold_port: Port;                                -- the port it waits for
+  hold_fallen: boolean;                           -- that port's link has fallen
   probe_at: Node;                                 -- head bound for the removed node, else undefined
   probe_tag: Epoch;
   probe_names: boolean;                           -- its route names the removed node
   probe_stale: boolean;                           -- decoded older than active, waits for a re-route
   probe_sent: boolean;                            -- it has been routed once
+  diag_at: Node;                                  -- head for the far corner of the xy square, else undefined
+  diag_old: boolean;                              -- it holds the drain of its router
+  diag_sent: boolean;                             -- it has arrived once
   late_head: boolean;                             -- a head entered a removed node after completion
   unordered_head: boolean;                        -- a head arrived newer than the target there
+  lost_head: boolean;                             -- a head for a reachable node was sunk
 
 -- MESH
 function coord_x(n: Node): 0..XS-1; begin return n % XS; end;
@@ -186,7 +200,9 @@ begin
     case 1: return node_at(0, 0, 1);    -- x+ to (1,0,1)
     case 2: return node_at(0, 0, 0);    -- z+ to (0,0,1)
     case 3: return node_at(0, 1, 1);    -- z+ to (0,1,2)
-    else return node_at(0, 0, 0);       -- x+ to (1,0,0)
+    case 4: return node_at(0, 0, 0);    -- x+ to (1,0,0)
+    case 5: return node_at(1, 0, 0);    -- z+ to (1,0,1)
+    else return node_at(0, 0, 1);       -- z+ to (0,0,2)
   endswitch;
 end;
 
@@ -200,29 +216,82 @@ begin
   endswitch;
 end;
 
+-- sites whose link can fall, and rise, as the outside events of each run
+function down_site(k: LinkSite): boolean;
+begin
+  switch mode
+    case 0: return k < 4;
+    case 6, 8, 9: return k = 3;
+    case 10: return k = 1;
+    case 14: return (events_left = EVENTS & k = 2) | (events_left < EVENTS & k = 5);
+    else return false;
+  endswitch;
+end;
+
+function up_site(k: LinkSite): boolean;
+begin
+  switch mode
+    case 0, 1, 2, 3, 4, 5, 7, 13: return k < 4;
+    case 6, 8, 9: return k = 3;
+    case 11: return k = 2 | k = 5;
+    case 12: return k = 6;
+    else return false;
+  endswitch;
+end;
+
 function removal_site(n: Node): boolean;
 begin
   return n = node_at(0, 0, 1) | n = node_at(0, 1, 1);
 end;
 
--- removal run: (1,1,2) is removed, (0,1,2) leaves it out, and (0,0,2) routes a head toward
--- it over (0,1,2). No label depends on (1,1,2), so its catching up starts no relabel.
-function removed_node(): Node; begin return node_at(1, 1, 2); end;
-function near_node(): Node; begin return node_at(0, 1, 2); end;
-function near_port(): Port; begin return 0; end;
-function upstream_node(): Node; begin return node_at(0, 0, 2); end;
-function upstream_port(): Port; begin return 2; end;
+-- removal runs: in the first (1,1,2) is removed, (0,1,2) leaves it out, and (0,0,2) routes a
+-- head toward it over (0,1,2). No label depends on (1,1,2), so its catching up starts no
+-- relabel. In the second (0,0,0) has completed its removal in the z = 0 layer, its link to
+-- (0,0,1) rises, and (1,0,1) routes a head toward it over (0,0,1).
+function removed_node(): Node;
+begin
+  if mode = 13 then return node_at(0, 0, 0); else return node_at(1, 1, 2); endif;
+end;
+
+function near_node(): Node;
+begin
+  if mode = 13 then return node_at(0, 0, 1); else return node_at(0, 1, 2); endif;
+end;
+
+function near_port(): Port;
+begin
+  if mode = 13 then return 5; else return 0; endif;
+end;
+
+function upstream_node(): Node;
+begin
+  if mode = 13 then return node_at(1, 0, 1); else return node_at(0, 0, 2); endif;
+end;
+
+function upstream_port(): Port;
+begin
+  if mode = 13 then return 1; else return 2; endif;
+end;
+
+-- flagged run: (1,0,1) and (0,1,1) are held seven ahead, and (0,0,1) re-routes a head for (1,1,1)
+function diag_router(): Node; begin return node_at(0, 0, 1); end;
+function diag_dest(): Node; begin return node_at(1, 1, 1); end;
 
 -- ports whose lookahead word is modeled, where heads move
 function watched(n: Node; p: Port): boolean;
 begin
-  if removal_run then
-    return (n = near_node() & p = near_port()) | (n = upstream_node() & p = upstream_port());
-  elsif ahead_run then
-    return n = node_at(0, 1, 1) & p = 4;
-  else
-    return n = node_at(0, 0, 1) | n = node_at(0, 1, 1) | (mode = 7 & n = node_at(0, 0, 0) & p = 4);
-  endif;
+  switch mode
+    case 10, 13:
+      return (n = near_node() & p = near_port()) | (n = upstream_node() & p = upstream_port());
+    case 6, 8, 9:
+      return n = node_at(0, 1, 1) & p = 4;
+    case 11:
+      return n = node_at(0, 0, 1) & p = 5;
+    case 12:
+      return n = diag_router() & (p = 0 | p = 2);
+    else
+      return n = node_at(0, 0, 1) | n = node_at(0, 1, 1) | (mode = 7 & n = node_at(0, 0, 0) & p = 4);
+  endswitch;
 end;
 
 
@@ -283,12 +352,18 @@ end;
 
 function holds(n: Node): boolean;
 begin
-  return !isundefined(hold_node) & n = hold_node;
+  return router[n].held;
 end;
 
 function route_epoch(n: Node): Epoch;
 begin
   if router[n].phase = Drain then return router[n].epoch; else return router[n].active; endif;
+end;
+
+-- ports whose lookahead word is kept, for heads and for flagged neighbors
+function tracked(n: Node; p: Port): boolean;
+begin
+  return has_port(n, p);
 end;
 
 -- LOOKAHEAD WORDS
@@ -302,6 +377,8 @@ begin
     if !isundefined(router[n].kept_new[p].count) then
       if router[n].kept_new[p].count + 1 >= DIAMETER then
         word.epoch := router[n].epoch;
+        word.unsafe := router[n].kept_new[p].unsafe;
+        word.removed := router[n].neighbor_removed[p];
         word.node_alive := router[n].kept_new[p].node_alive;
       endif;
     endif;
@@ -335,12 +412,6 @@ begin
   return !isundefined(word.node_alive) & word.node_alive;
 end;
 
--- a stable word is taken when far, judged first, or of the route epoch or a newer one
-function takes_word(n: Node; e: Epoch): boolean;
-begin
-  return is_far(n, e) | e = route_epoch(n) | newer(e, route_epoch(n));
-end;
-
 -- a forwarded head carries the epoch of the lookahead word its next-hop route was made from
 function head_tag(n: Node; p: Port): Epoch;
 var word: Look;
@@ -349,12 +420,21 @@ begin
   return word.epoch;
 end;
 
+-- a neighbor counts as removed in the target from its kept word, and without one from the
+-- last word received, whatever its epoch
+function target_removed(n: Node; p: Port): boolean;
+begin
+  if router[n].neighbor_removed[p] then return true; endif;
+  return isundefined(router[n].kept_new[p].count) & !isundefined(router[n].last_removed[p]) &
+         router[n].last_removed[p];
+end;
+
 -- alive bit of port p in the router's word of the active or the target epoch
 function alive_bit(n: Node; p: Port; active_word: boolean): boolean;
 begin
   if !router[n].link_up[p] then return false; endif;
-  if active_word then return !router[n].active_removed[p]; endif;
-  return !router[n].neighbor_removed[p];
+  if active_word then return router[n].run_alive[p]; endif;
+  return !target_removed(n, p);
 end;
 
 -- a candidate toward a neighbor dead in the route epoch counts as down
@@ -441,6 +521,21 @@ begin
   endfor;
 end;
 
+
+-- a neighbor as the target labels count it: faulty, or unsafe in subnetwork s. A flagged
+-- neighbor with no kept word counts with its lookahead word, and as unsafe while it has none.
+function neighbor_bad(n: Node; p: Port; s: Sub): boolean;
+var word: Look;
+begin
+  if !has_port(n, p) then return false; endif;
+  if !router[n].link_up[p] | target_removed(n, p) then return true; endif;
+  if !isundefined(router[n].kept_new[p].count) then return router[n].kept_new[p].unsafe[s]; endif;
+  if !behind_out(n, p) then return false; endif;
+  word := lookahead(n, p);
+  if isundefined(word.epoch) then return true; endif;
+  return word.unsafe[s];
+end;
+
 -- recompute own shadow labels from the kept new-epoch words
 function own_labels(n: Node): Labels;
 var
@@ -448,20 +543,54 @@ var
   result: Labels;
 begin
   for s: Sub do
-    for p: Port do
-      if !has_port(n, p) then
-        bad[p] := false;
-      elsif !router[n].link_up[p] | router[n].neighbor_removed[p] then
-        bad[p] := true;
-      elsif isundefined(router[n].kept_new[p].count) then
-        bad[p] := behind_out(n, p);         -- a flagged neighbor left out counts as unsafe
-      else
-        bad[p] := router[n].kept_new[p].unsafe[s];
-      endif;
-    endfor;
+    for p: Port do bad[p] := neighbor_bad(n, p, s); endfor;
     result[s] := pn_unsafe(router[n].removed, bad, s);
   endfor;
   return result;
+end;
+
+-- bit of port p in subnetwork s of the usable masks of the router's word of the route epoch
+function usable(n: Node; p: Port; s: Sub): boolean;
+begin
+  if !router[n].link_up[p] then return false; endif;
+  if router[n].phase = Drain then return !neighbor_bad(n, p, s); endif;
+  if !router[n].run_alive[p] then return false; endif;
+  return isundefined(router[n].kept_active[p][s]) | !router[n].kept_active[p][s];
+end;
+
+-- a change of the labels or removal flag of the word a flagged port is counted with, or of
+-- the own labels, clears the count and the round
+procedure recount(n: Node);
+var
+  word: Look;
+  labels: Labels;
+  changed: boolean;
+begin
+  if router[n].phase = Idle then return; endif;
+  changed := false;
+  for p: Port do
+    if router[n].link_up[p] & behind_out(n, p) & isundefined(router[n].kept_new[p].count) then
+      word := lookahead(n, p);
+      if !isundefined(word.epoch) then
+        if !isundefined(router[n].counted[p].removed) then
+          changed := changed | word.unsafe != router[n].counted[p].unsafe |
+                     word.removed != router[n].counted[p].removed;
+        endif;
+        router[n].counted[p].unsafe := word.unsafe;
+        router[n].counted[p].removed := word.removed;
+      endif;
+    else
+      undefine router[n].counted[p];
+    endif;
+  endfor;
+  labels := own_labels(n);
+  if changed | labels != router[n].shadow then
+    router[n].shadow := labels;
+    router[n].count := 0;
+    for q: Port do router[n].fresh[q] := false; endfor;
+    mark_pending(n);
+    router[n].phase := Labeling;
+  endif;
 end;
 
 procedure check_declaration(n: Node);
@@ -532,6 +661,7 @@ begin
   if !complete then return; endif;
 
   for p: Port do router[n].fresh[p] := false; endfor;
+  router[n].flag_seen := any_behind_out(n);
   if next != router[n].count then
     router[n].count := next;
     mark_pending(n);
@@ -558,9 +688,11 @@ begin
     router[n].fresh[p] := false;
     undefine router[n].kept_new[p];
     router[n].neighbor_removed[p] := false;
+    undefine router[n].counted[p];
   endfor;
   router[n].shadow := own_labels(n);
   mark_pending(n);
+  if !isundefined(diag_at) & diag_at = n then diag_old := true; endif;
 end;
 
 -- a trigger while target is seven ahead waits for the run, and the live link state
@@ -599,13 +731,15 @@ begin
   router[n].pending[p] := alive[n][p];
   router[n].neighbor_removed[p] := false;
   router[n].active_removed[p] := false;
+  undefine router[n].last_removed[p];
   undefine router[n].far[p];
   undefine router[n].behind_word[p];
   undefine router[n].look[p];
   undefine router[n].recent[p];
   undefine router[n].kept_look[p];
+  undefine router[n].counted[p];
   undefine router[n].heard[p];
-  if holds(n) & p = hold_port & !alive[n][p] then hold_fallen := true; endif;
+  if !isundefined(wait_node) & n = wait_node & p = hold_port & !alive[n][p] then hold_fallen := true; endif;
   if !alive[n][p] then
     undefine router[n].kept_active[p];
     if park then
@@ -622,21 +756,6 @@ begin
   round_check(n);
 end;
 
--- a neighbor flagged or no longer flagged changes the labels, and a flagged one stops the drain
-procedure flagged_change(n: Node);
-var labels: Labels;
-begin
-  if router[n].phase = Idle then return; endif;
-  labels := own_labels(n);
-  if labels != router[n].shadow then
-    router[n].shadow := labels;
-    router[n].count := 0;
-    for q: Port do router[n].fresh[q] := false; endfor;
-    mark_pending(n);
-    router[n].phase := Labeling;
-  endif;
-end;
-
 procedure receive(n: Node; p: Port);
 var
   w: Word;
@@ -651,13 +770,16 @@ begin
   if router[n].removed then
     if w.settled then router[n].heard[p] := w.epoch; else undefine router[n].heard[p]; endif;
   endif;
+  router[n].last_removed[p] := w.removed;
 
-  -- lookahead words, judged against the epoch state before the word acts
-  if watched(n, p) then
+  -- a word that shows stable labels is a lookahead word whatever its epoch
+  if tracked(n, p) then
     if w.count = DIAMETER then
       router[n].recent[p].epoch := w.epoch;
+      router[n].recent[p].unsafe := w.unsafe;
+      router[n].recent[p].removed := w.removed;
       router[n].recent[p].node_alive := w.node_alive;
-      if takes_word(n, w.epoch) then router[n].look[p] := router[n].recent[p]; endif;
+      router[n].look[p] := router[n].recent[p];
     else
       undefine router[n].recent[p];
     endif;
@@ -674,7 +796,7 @@ begin
     start_epoch(n, w.epoch);
   endif;
   if w.epoch != router[n].epoch then
-    flagged_change(n);
+    recount(n);                      -- a neighbor flagged or no longer flagged, or its lookahead word changed
     round_check(n);                  -- older word, sender catches up or is left out
     return;
   endif;
@@ -738,13 +860,16 @@ begin
       router[n].kept_active[p] := router[n].kept_new[p].unsafe;
     endif;
     router[n].active_removed[p] := router[n].neighbor_removed[p];
+    router[n].run_alive[p] := router[n].link_up[p] & !target_removed(n, p);
 
     -- a kept word that was the lookahead word in draining stays one
-    if watched(n, p) then
+    if tracked(n, p) then
       undefine router[n].kept_look[p];
       if !isundefined(router[n].kept_new[p].count) then
         if router[n].kept_new[p].count + 1 >= DIAMETER then
           router[n].look[p].epoch := router[n].epoch;
+          router[n].look[p].unsafe := router[n].kept_new[p].unsafe;
+          router[n].look[p].removed := router[n].neighbor_removed[p];
           router[n].look[p].node_alive := router[n].kept_new[p].node_alive;
         endif;
         if router[n].kept_new[p].count = DIAMETER then router[n].kept_look[p] := router[n].look[p]; endif;
@@ -752,9 +877,11 @@ begin
     endif;
 
     -- the word changes with the settled count, and only a removed neighbor reads it
-    if router[n].link_up[p] & router[n].active_removed[p] then router[n].pending[p] := true; endif;
+    if router[n].link_up[p] & !router[n].run_alive[p] then router[n].pending[p] := true; endif;
   endfor;
   router[n].phase := Idle;
+  router[n].flag_seen := false;
+  undefine router[n].counted;
   undefine router[n].shadow;
   undefine router[n].count;
   undefine router[n].fresh;
@@ -843,28 +970,39 @@ begin
   return reach[b];
 end;
 
--- once a join run has settled every router runs the fixpoint of the joined mesh
+-- every router idle in the epoch of its part, with no old-epoch head
+function all_settled(): boolean;
+begin
+  return forall a: Node do
+    router[a].phase = Idle & router[a].old_heads = 0 &
+    forall b: Node do router[b].active = router[a].active | (join & !same_part(a, b)) endforall
+  endforall;
+end;
+
+-- once a relaxed run has settled every router runs the fixpoint of the joined mesh. A run
+-- that has not settled fails the settle bound instead.
 procedure check_joined();
 var fix: LabelMap;
 begin
+  if !all_settled() then return; endif;
   fixpoint(router[0].active, fix);
   for n: Node do
     assert router[n].act = fix[n] "labels after the join differ from the PN fixpoint";
   endfor;
 end;
 
--- a lookahead word by the first rule stays the port's lookahead word, and the refresh of the
--- last stable word is judged again
+-- a lookahead word by the first rule stays the port's lookahead word, and the last stable
+-- word takes its place again when it is refreshed
 procedure refresh_looks(n: Node);
 var word: Look;
 begin
   for p: Port do
-    if watched(n, p) & router[n].link_up[p] then
+    if tracked(n, p) & router[n].link_up[p] then
       word := kept_route_word(n, p);
       if !isundefined(word.epoch) then
         router[n].look[p] := word;
       elsif !isundefined(router[n].recent[p].epoch) then
-        if takes_word(n, router[n].recent[p].epoch) then router[n].look[p] := router[n].recent[p]; endif;
+        router[n].look[p] := router[n].recent[p];
       endif;
     endif;
   endfor;
@@ -882,9 +1020,41 @@ begin
   if hold_fallen & in_use(n, hold_port) & !counts_down(n, hold_port) & alive[n][hold_port] &
      router[m].link_up[q] then
     head_arrives(m, head_tag(n, hold_port));
+    router[hold_node].held := false;
     undefine hold_node;
+    undefine wait_node;
     undefine hold_port;
     hold_fallen := false;
+  endif;
+end;
+
+-- the head for (1,1,1) is re-routed in draining or idle from the router's own word of the
+-- route epoch, and again in every such cycle while its candidate is down. In the xy+
+-- subnetwork it is offered x+, and y+ only when x+ is not usable, because (0,1,1) has no
+-- escape in that network. With neither it is sunk.
+procedure diag_step(n: Node);
+var
+  p: Port;
+  m: Node;
+begin
+  if router[n].phase = Labeling then return; endif;
+  if usable(n, 0, 0) then
+    p := 0;
+  elsif usable(n, 2, 0) then
+    p := 2;
+  else
+    if same_part(n, diag_dest()) then lost_head := true; endif;
+    undefine diag_at;
+    undefine diag_old;
+    return;
+  endif;
+  diag_old := false;
+
+  m := neighbor(n, p);
+  if in_use(n, p) & !counts_down(n, p) & alive[n][p] & router[m].link_up[opposite(p)] then
+    head_arrives(m, head_tag(n, p));
+    undefine diag_at;
+    undefine diag_old;
   endif;
 end;
 
@@ -1013,12 +1183,19 @@ begin
       round_check(n);
     endif;
     refresh_looks(n);
-    if holds(n) & !isundefined(hold_port) then cross_held_port(n); endif;
+    recount(n);
+    if !isundefined(wait_node) & wait_node = n then cross_held_port(n); endif;
     if !isundefined(probe_at) & probe_at = n & n = near_node() then probe_waits(n); endif;
+    if !isundefined(diag_at) & diag_at = n then diag_step(n); endif;
+    if mode = 14 & n = node_at(1, 0, 0) & router[n].phase = Drain then
+      router[node_at(0, 0, 0)].held := false;      -- a head there waited for a re-route
+    endif;
     if router[n].phase = Drain & router[n].old_heads > 0 then
       router[n].old_heads := router[n].old_heads - 1;
     endif;
-    if router[n].phase = Drain & router[n].old_heads = 0 & !holds(n) & !any_behind_out(n) then
+    if router[n].phase != Idle & any_behind_out(n) then router[n].flag_seen := true; endif;
+    if router[n].phase = Drain & router[n].old_heads = 0 & !holds(n) & !router[n].flag_seen &
+       (isundefined(diag_at) | diag_at != n | !diag_old) then
       run_epoch(n);
     endif;
   endfor;
@@ -1077,8 +1254,7 @@ end;
 
 ruleset k: LinkSite; skew: Skew; park: boolean do
   rule "link goes down"
-    k < 4 & (ahead_run & !removal_run -> k = 3) & (removal_run -> k = 1) &
-    (events_left = EVENTS | (removal_run & events_left > 0)) &
+    down_site(k) & (events_left = EVENTS | ((mode = 10 | mode = 14) & events_left > 0)) &
     alive[site_node(k)][site_port(k)] & isundefined(late_node) &
     router[site_node(k)].link_up[site_port(k)] &
     router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))] &
@@ -1094,7 +1270,7 @@ ruleset k: LinkSite; skew: Skew; park: boolean do
   end;
 
   rule "link comes up"
-    k < 4 & (ahead_run -> k = 3) & !removal_run & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] &
+    up_site(k) & events_left > 0 & skew < 2 & !alive[site_node(k)][site_port(k)] &
     isundefined(late_node) & !park &
     !router[site_node(k)].link_up[site_port(k)] &
     !router[neighbor(site_node(k), site_port(k))].link_up[opposite(site_port(k))]
@@ -1131,7 +1307,7 @@ endruleset;
 
 ruleset n: Node do
   rule "node removal"
-    !ahead_run & events_left = EVENTS & removal_site(n) & !router[n].removed
+    mode = 0 & events_left = EVENTS & removal_site(n) & !router[n].removed
   ==>
   begin
     events_left := events_left - 1;
@@ -1152,11 +1328,11 @@ ruleset n: Node do
 endruleset;
 
 rule "adjacent nodes removed in one cycle"
-  !ahead_run & events_left = EVENTS & !router[node_at(0, 0, 1)].removed & !router[node_at(0, 1, 1)].removed
+  mode = 0 & events_left = EVENTS & !router[node_at(0, 0, 1)].removed & !router[node_at(0, 1, 1)].removed
 ==>
 begin
   events_left := events_left - 1;
-    quiet := 0;
+  quiet := 0;
   router[node_at(0, 0, 1)].removed := true;
   local_trigger(node_at(0, 0, 1), 0, true);
   router[node_at(0, 0, 1)].removal_epoch := router[node_at(0, 0, 1)].epoch;
@@ -1179,14 +1355,27 @@ ruleset n: Node; p: Port; old: boolean do
   end;
 endruleset;
 
--- the held drain of the removed router ends, as when the worm ahead of its old-epoch head leaves
+-- the held drains end, as when the worm ahead of the old-epoch head leaves
 rule "held drain ends"
-  removal_run & events_left > 0 & holds(removed_node())
+  (mode = 10 | mode = 12) & events_left > 0 & exists n: Node do holds(n) endexists
 ==>
 begin
   events_left := events_left - 1;
   quiet := 0;
-  undefine hold_node;
+  for n: Node do router[n].held := false; endfor;
+  tick();
+end;
+
+-- a head for (1,1,1) routed from the word of (0,0,1) of the epoch before its active one
+-- reaches (0,0,1), in any cycle
+rule "head for the far corner arrives"
+  mode = 12 & !diag_sent
+==>
+begin
+  diag_sent := true;
+  diag_at := diag_router();
+  diag_old := true;
+  check_arrival(diag_router(), (START_EPOCH + 6) % EPOCHS);
   tick();
 end;
 
@@ -1243,26 +1432,46 @@ end;
 -- Mode 10 starts (1,1,2) draining 7 epochs ahead with its removal command set and its drain
 -- held, while the rest has run that target with it removed. The fault of the x+ link of
 -- (0,0,1) and the end of the hold are the two events.
+-- Mode 11 cuts z = 0 off two epochs behind the rest, with (0,0,0) draining 7 epochs ahead
+-- of its active one. Its drain is held until a head at (0,0,1) has crossed the seam link
+-- into it. The seam link and the link from (1,0,0) to (1,0,1) come up, in either order.
+-- Mode 12 starts (1,0,1) and (0,1,1) draining 7 epochs ahead with their drains held, while
+-- the rest has run that target. The link from (0,0,1) to (0,0,2) comes up and the holds end,
+-- in either order, and a head for (1,1,1) that needs a re-route reaches (0,0,1).
+-- Mode 13 is mode 1 with (0,0,0) removed, its removal complete in the z = 0 layer, and a
+-- head routed toward it from (1,0,1) over (0,0,1).
+-- Mode 14 starts (0,0,0) draining 6 epochs ahead with its drain held until (1,0,0) drains,
+-- while the rest has run that target. Its z+ link falls, which makes it unsafe in zy+,
+-- and then the z+ link of (1,0,0), so (1,0,0) leaves it out as flagged.
 procedure start_run(pattern: 0..1; start_mode: Mode);
 var
   fix: LabelMap;
   r: Node;
+  m: Node;
+  w: Word;
 begin
   mode := start_mode;
-  join := mode >= 1 & mode <= 5 | mode = 7;
-  ahead_run := mode = 6 | mode >= 8;
-  removal_run := mode = 10;
+  switch mode
+    case 1, 2, 3, 4, 5, 7, 11, 13: join := true;
+    else join := false;
+  endswitch;
+  switch mode
+    case 6, 8, 9, 10, 12, 14: ahead_run := true;
+    else ahead_run := false;
+  endswitch;
+  removal_run := mode = 10 | mode = 13;
   join_fault := mode = 5;
   latency_pattern := pattern;
-  if removal_run then latency_pattern := 0; endif;
+  if mode >= 10 then latency_pattern := 0; endif;
   undefine wire;
   undefine late_node;
   undefine late_port;
   undefine late_delay;
-  if join then events_left := 1; else events_left := EVENTS; endif;
+  if join & mode != 11 then events_left := 1; else events_left := EVENTS; endif;
   quiet := settle_bound();
-  if ahead_run then moves_left := 0; else moves_left := MOVES; endif;
+  if mode <= 5 | mode = 7 then moves_left := MOVES; else moves_left := 0; endif;
   undefine hold_node;
+  undefine wait_node;
   undefine hold_port;
   hold_fallen := false;
   undefine probe_at;
@@ -1270,8 +1479,12 @@ begin
   undefine probe_names;
   undefine probe_stale;
   probe_sent := false;
+  undefine diag_at;
+  undefine diag_old;
+  diag_sent := false;
   late_head := false;
   unordered_head := false;
+  lost_head := false;
   log_count := 0;
   undefine trigger_log;
   if removal_run then
@@ -1280,6 +1493,7 @@ begin
     trigger_log[0].removal := true;
     trigger_log[0].up := false;
     trigger_log[0].epoch := (START_EPOCH + 7) % EPOCHS;
+    if mode = 13 then trigger_log[0].epoch := (START_EPOCH + 8) % EPOCHS; endif;
     log_count := 1;
   endif;
   undefine inbox;
@@ -1292,19 +1506,20 @@ begin
   for n: Node do
     router[n].epoch := START_EPOCH;
     switch mode
-      case 1, 7: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
+      case 1, 7, 13: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 2, 5: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 3: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 8) % EPOCHS; endif;
       case 4: if coord_z(n) != 0 then router[n].epoch := (START_EPOCH + 9) % EPOCHS; endif;
       case 6: router[n].epoch := (START_EPOCH + 6) % EPOCHS;
       case 8: router[n].epoch := (START_EPOCH + 12) % EPOCHS;
       case 9: router[n].epoch := (START_EPOCH + 13) % EPOCHS;
-      case 10: router[n].epoch := (START_EPOCH + 7) % EPOCHS;
+      case 10, 12, 14: router[n].epoch := (START_EPOCH + 7) % EPOCHS;
+      case 11: if coord_z(n) = 0 then router[n].epoch := (START_EPOCH + 14) % EPOCHS; endif;
     endswitch;
     router[n].active := router[n].epoch;
     undefine router[n].far;
     router[n].phase := Idle;
-    router[n].removed := false;
+    router[n].removed := removal_run & n = removed_node();
     router[n].act := fix[n];
     undefine router[n].shadow;
     undefine router[n].count;
@@ -1313,6 +1528,8 @@ begin
     undefine router[n].look;
     undefine router[n].recent;
     undefine router[n].kept_look;
+    undefine router[n].counted;
+    undefine router[n].last_removed;
     undefine router[n].heard;
     undefine router[n].removal_epoch;
     router[n].complete := false;
@@ -1321,12 +1538,9 @@ begin
       router[n].pending[p] := false;
       router[n].neighbor_removed[p] := false;
       router[n].active_removed[p] := removal_run & alive[n][p] & neighbor(n, p) = removed_node();
+      router[n].run_alive[p] := alive[n][p] & !router[n].active_removed[p];
       if alive[n][p] then
         router[n].kept_active[p] := fix[neighbor(n, p)];
-        if watched(n, p) then
-          router[n].kept_look[p].epoch := router[n].active;
-          router[n].kept_look[p].node_alive := false;      -- the removed node is dead in that epoch
-        endif;
       else
         undefine router[n].kept_active[p];
       endif;
@@ -1334,49 +1548,149 @@ begin
     router[n].old_heads := 0;
     router[n].new_heads := 0;
     router[n].parked := false;
+    router[n].held := false;
     router[n].deferred := false;
     undefine router[n].behind_word;
     router[n].flagged := false;
+    router[n].flag_seen := false;
   endfor;
-  if removal_run then r := removed_node(); else r := node_at(0, 1, 1); endif;
-  if removal_run then
-    -- the target was labeled with the removal set, and the rest has run it
-    router[r].active := START_EPOCH;
-    router[r].removed := true;
-    router[r].removal_epoch := router[r].epoch;
-    router[r].phase := Drain;
-    router[r].count := DIAMETER;
-    for p: Port do
-      router[r].active_removed[p] := false;
-      router[r].fresh[p] := false;
-      if alive[r][p] then
-        router[r].kept_new[p].unsafe := fix[neighbor(r, p)];
-        router[r].kept_new[p].count := DIAMETER;
-        router[r].kept_new[p].node_alive := false;
-      endif;
-    endfor;
-    router[r].shadow := own_labels(r);
-    hold_node := r;
-  elsif ahead_run then
-    -- the six epochs before were drained here and run by the rest, and the seventh starts
-    router[r].active := START_EPOCH;
-    router[r].epoch := (START_EPOCH + 6) % EPOCHS;
-    start_epoch(r, (START_EPOCH + 7) % EPOCHS);
-    hold_node := r;
-    hold_port := 4;
-    router[r].kept_look[4].epoch := START_EPOCH;
-  else
-    router[node_at(0, 0, 1)].new_heads := 1;
-    router[node_at(0, 1, 1)].new_heads := 1;
-  endif;
+
+  switch mode
+    case 10:
+      -- the target was labeled with the removal set, and the rest has run it
+      r := removed_node();
+      router[r].active := START_EPOCH;
+      router[r].removal_epoch := router[r].epoch;
+      router[r].phase := Drain;
+      router[r].count := DIAMETER;
+      for p: Port do
+        router[r].fresh[p] := false;
+        if alive[r][p] then
+          router[r].kept_new[p].unsafe := fix[neighbor(r, p)];
+          router[r].kept_new[p].count := DIAMETER;
+          router[r].kept_new[p].node_alive := false;
+        endif;
+      endfor;
+      router[r].shadow := own_labels(r);
+      router[r].held := true;
+
+      -- a head for it routed before the removal from a word of the near router
+      probe_sent := true;
+      probe_at := upstream_node();
+      probe_tag := (START_EPOCH + 6) % EPOCHS;
+      probe_names := true;
+      probe_stale := false;
+    case 6, 8, 9:
+      -- the six epochs before were drained here and run by the rest, and the seventh starts
+      r := node_at(0, 1, 1);
+      router[r].active := START_EPOCH;
+      router[r].epoch := (START_EPOCH + 6) % EPOCHS;
+      start_epoch(r, (START_EPOCH + 7) % EPOCHS);
+      router[r].held := true;
+      hold_node := r;
+      wait_node := r;
+      hold_port := 4;
+    case 11:
+      -- the seven epochs before were drained here and run by the rest of the layer
+      r := node_at(0, 0, 0);
+      router[r].active := (START_EPOCH + 7) % EPOCHS;
+      router[r].phase := Drain;
+      router[r].count := DIAMETER;
+      for p: Port do
+        router[r].fresh[p] := false;
+        if alive[r][p] then
+          router[r].kept_new[p].unsafe := fix[neighbor(r, p)];
+          router[r].kept_new[p].count := DIAMETER;
+          router[r].kept_new[p].node_alive := false;
+        endif;
+      endfor;
+      router[r].shadow := own_labels(r);
+      router[r].held := true;
+      hold_node := r;
+      wait_node := node_at(0, 0, 1);
+      hold_port := 5;
+      hold_fallen := true;
+    case 12:
+      for n: Node do
+        if n = node_at(1, 0, 1) | n = node_at(0, 1, 1) then
+          router[n].active := START_EPOCH;
+          router[n].phase := Drain;
+          router[n].count := DIAMETER;
+          for p: Port do
+            router[n].fresh[p] := false;
+            if alive[n][p] then
+              router[n].kept_new[p].unsafe := fix[neighbor(n, p)];
+              router[n].kept_new[p].count := DIAMETER;
+              router[n].kept_new[p].node_alive := false;
+            endif;
+          endfor;
+          router[n].shadow := own_labels(n);
+          router[n].held := true;
+        endif;
+      endfor;
+    case 14:
+      r := node_at(0, 0, 0);
+      router[r].active := (START_EPOCH + 1) % EPOCHS;
+      router[r].phase := Drain;
+      router[r].count := DIAMETER;
+      for p: Port do
+        router[r].fresh[p] := false;
+        if alive[r][p] then
+          router[r].kept_new[p].unsafe := fix[neighbor(r, p)];
+          router[r].kept_new[p].count := DIAMETER;
+          router[r].kept_new[p].node_alive := false;
+        endif;
+      endfor;
+      router[r].shadow := own_labels(r);
+      router[r].held := true;
+    case 13:
+      -- the removal completed while the layer was cut off
+      r := removed_node();
+      router[r].removal_epoch := router[r].active;
+      for p: Port do
+        if alive[r][p] then router[r].heard[p] := router[r].active; endif;
+      endfor;
+      router[r].complete := true;
+    case 0, 1, 2, 3, 4, 5, 7:
+      router[node_at(0, 0, 1)].new_heads := 1;
+      router[node_at(0, 1, 1)].new_heads := 1;
+  endswitch;
   if mode = 7 then
-    hold_node := node_at(0, 0, 0);
+    r := node_at(0, 0, 0);
+    router[r].held := true;
+    hold_node := r;
+    wait_node := r;
     hold_port := 4;
     hold_fallen := true;
   endif;
+
+  -- words last received on each live port, and the lookahead words taken from them
+  for n: Node do
+    for p: Port do
+      if alive[n][p] then
+        m := neighbor(n, p);
+        w := word_of(m);
+        router[n].last_removed[p] := w.removed;
+        if tracked(n, p) then
+          if w.count = DIAMETER then
+            router[n].recent[p].epoch := w.epoch;
+            router[n].recent[p].unsafe := w.unsafe;
+            router[n].recent[p].removed := w.removed;
+            router[n].recent[p].node_alive := w.node_alive;
+          endif;
+          router[n].kept_look[p].epoch := router[n].active;
+          router[n].kept_look[p].unsafe := fix[m];
+          router[n].kept_look[p].removed := router[n].active_removed[p];
+          router[n].kept_look[p].node_alive := false;      -- the removed node is dead in that epoch
+          router[n].look[p] := kept_route_word(n, p);
+          if isundefined(router[n].look[p].epoch) then router[n].look[p] := router[n].kept_look[p]; endif;
+        endif;
+      endif;
+    endfor;
+  endfor;
 end;
 
-ruleset pattern: 0..1; start_mode: Mode do
+ruleset pattern: 0..1; start_mode: FIRST_MODE..LAST_MODE do
 startstate
 begin
   start_run(pattern, start_mode);
@@ -1386,7 +1700,8 @@ endruleset;
 -- PROPERTIES
 invariant "no old-epoch head after the epoch ran"
   forall n: Node do
-    router[n].phase = Idle -> (router[n].old_heads = 0 & !router[n].parked)
+    router[n].phase = Idle ->
+      (router[n].old_heads = 0 & !router[n].parked & (isundefined(diag_at) | diag_at != n | !diag_old))
   endforall;
 
 invariant "epochs stay comparable"
@@ -1396,14 +1711,19 @@ invariant "epochs stay comparable"
   endforall endforall;
 
 invariant "every router runs the newest epoch within the settle bound"
-  quiet = settle_bound() & (relaxed() -> events_left = 0) ->
-  forall a: Node do
-    router[a].phase = Idle & router[a].old_heads = 0 &
-    forall b: Node do router[b].active = router[a].active | (join & !same_part(a, b)) endforall
-  endforall;
+  quiet = settle_bound() & (relaxed() -> events_left = 0) -> all_settled();
 
 invariant "every head arrives with an epoch of the receiver's own"
   !unordered_head;
 
 invariant "no head enters a removed node after its removal is complete"
   !late_head;
+
+invariant "no head for a reachable node is sunk"
+  !lost_head;
+
+invariant "a removed node is dead in its neighbors' words of the route epoch once its removal is complete"
+  forall n: Node do forall p: Port do
+    (router[n].complete & has_port(n, p)) ->
+      !alive_bit(neighbor(n, p), opposite(p), router[neighbor(n, p)].phase != Drain)
+  endforall endforall;
