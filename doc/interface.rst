@@ -609,33 +609,33 @@ Several output ports that fall within a few cycles can catch more unsent tails o
 Protocol model
 --------------
 
-Two rumur models are run by ``make model``, outside CI, one after the other on two threads. The message model is run twice, over its start modes 0 to 13, which must hold every property, and over mode 14, the flagged relabel run, which is a known issue (below). Each run must finish within five minutes, so both models are cut down. The figures below are from ``make model``. Its times were taken on a shared machine under load.
+Two rumur models are run by ``make model``, outside CI, one after the other on two threads. The message model is run twice, over its start modes 0 to 13 and over mode 14, the flagged relabel run, and both runs must hold every property. Each run must finish within five minutes, so both models are cut down. The figures below are from ``make model``. Its times were taken on a shared machine under load.
 
 ==================================  =========================================================================  ========  ======  ============================
 model                               size and scope                                                             states    time    result
 ==================================  =========================================================================  ========  ======  ============================
-``sr_epoch_messages``, modes 0-13   2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        76,993    89 s    no error
+``sr_epoch_messages``, modes 0-13   2x2x3 mesh, lock-step cycles, one fault plus the same link back up,        76,934    91 s    no error
                                     two parts 8 or 9 epochs apart joined by one link, two parts joined by
                                     two links with the losing seam router held seven ahead, a fault and the
                                     link back up at a router seven ahead whose drain is held, a removal at a
                                     router seven ahead whose drain is held, a router draining with two
                                     flagged neighbors, and a removed node that leaves its neighbor out as far
-``sr_epoch_messages``, mode 14      the flagged relabel run                                                    310       0 s     settle bound fails (known)
-``sr_epoch_pipeline``               one corner router, one subnetwork, read stage and write stage              221,305   139 s   no error
+``sr_epoch_messages``, mode 14      the flagged relabel run                                                    2,795     1 s     no error
+``sr_epoch_pipeline``               one corner router, one subnetwork, read stage and write stage              221,305   149 s   no error
 ==================================  =========================================================================  ========  ======  ============================
 
 The message model checks that labels declared stable equal the PN fixpoint of the fault map, that no router is stable while a change still propagates, that epochs never go backward, that no old-epoch route is honored after a router runs the new epoch, and that every router runs the newest epoch within a bound of 80 cycles. It also checks that every forwarded head carries an epoch that is not newer than the target of its receiver, so the receiver can order it against its own, that no head enters a removed node once its removal is complete, that a removed node's ``alive`` bit is clear in every neighbor's word of the route epoch from its completion on, and that no head whose destination is reachable over live links is sunk. It leaves out two independent faults, fault map override writes, joining after reset, separate usable masks, the fall of the epoch-change indication and the ordered fence, and wrap past 16 epochs. Faults are limited to four links around (0,0,1) and (0,1,1), removals of those nodes and, in the removal runs, the removals of (1,1,2) and (0,0,0). The far end sees a change 0, 1, 4 or 12 cycles late.
 
 Heads are counts at their routers and carry no route, except the heads of the removal runs and of the flagged run. In the fault and join runs one head moves across one link, the held runs also move the head that waits for the held port, the removal runs move their head across two links, and the flagged run moves its head across one. A move allocates, sends and delivers the head in one cycle, so no flit is ever on a link or in an output register, and no head waits unsent after its allocation while its receiver moves on (see Heads and epochs). The model has no finite buffers. A drain held by a worm that waits for credits is a hold on the router's run, which ends when the head that the worm waits behind moves, when a named router drains, or as an outside event.
 
-Lookahead words are kept on every port, because a flagged neighbor is counted with its lookahead word. The lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels, whatever its epoch. The neighbor's present word replaces it in every cycle in which that word shows stable labels and the first rule does not apply, which stands for its refresh. Heads move only on these ports:
+Lookahead words are kept on every port, because the usable masks toward a flagged neighbor follow its lookahead word. The lookahead word is the kept word of the route epoch when it qualifies (see Sideband), and otherwise the last word received since the link came up that showed stable labels, whatever its epoch. The neighbor's present word replaces it in every cycle in which that word shows stable labels and the first rule does not apply, which stands for its refresh. Heads move only on these ports:
 
 - every port of (0,0,1) and (0,1,1) in the fault and join runs,
 - the seam port of (0,0,0) in the held join run, the seam port of (0,0,1) in the two-link join run and the z+ port of (0,1,1) in the seven-ahead runs,
 - the y+ port of (0,0,2) and the x+ port of (0,1,2) in the first removal run, and the x- port of (1,0,1) and the z- port of (0,0,1) in the second, on the path of the head,
 - the x+ and y+ ports of (0,0,1) in the flagged run.
 
-A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The active word keeps the ``alive`` bits its epoch was run with while the link is up. In the target word a neighbor counts as removed when its kept word of the target advertises removal, or when no word of the target is kept from it and the last word received advertises removal, whatever that word's epoch. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode. A flagged neighbor with no kept word of the target counts with the labels of its lookahead word, and as unsafe in every subnetwork while it has none. A change in the labels or the removal flag of that word clears the count and the round. A router that leaves a flagged neighbor out enters draining when its count reaches the diameter, and it runs only after a round has ended with every flagged port counted again.
+A head moves only on a port that has a lookahead word, and it carries that word's epoch. A candidate whose port has its ``alive`` bit clear in the router's own word of the route epoch counts as down. The active word keeps the ``alive`` bits its epoch was run with while the link is up. In the target word a neighbor counts as removed when its kept word of the target advertises removal, or when no word of the target is kept from it and the last word received advertises removal, whatever that word's epoch. A move is decided on the state left by the cycle before, which stands for the register through which the input ports see the mask. Candidates are judged in the cycle of the move, not in the cycles of the head's decode. A flagged neighbor with no kept word of the target counts as safe in the router's own labels, as any neighbor with no kept word of the target does. The usable masks toward it take the labels of its lookahead word, and its bits are clear in every subnetwork while it has none. A change of that word changes only the masks and clears no count. The model has no dead-end term and no separate hd bits of the last plane, so these masks stand for both. A change of the removal flag in the last word of a neighbor with no kept word clears the count only where it changes the own labels. A router that leaves a flagged neighbor out enters draining when its count reaches the diameter, and it runs only after a round has ended with every flagged port counted again.
 
 The join runs start with every link between the z = 0 layer and the rest down, each part idle, and the z = 0 layer 8 or 9 epochs after or before the rest. The one event brings back the link from (0,0,0) to (0,0,1), seen 0 or 1 cycle late at the far end. These runs check that epochs never go backward, that no old-epoch route is honored after a run, that every router runs one epoch within 200 cycles of the last event, and that its labels then equal the PN fixpoint of the joined mesh. Because the parts number their epochs apart, the labels declared in between are not compared with a fixpoint. In one more join run, with the z = 0 layer 9 epochs after the rest, the link from (0,0,0) to (1,0,0) also fails once either of its ends labels an epoch seven ahead of its active one. This run holds a trigger at seven ahead and relabels on a changed word of the active epoch, and (0,0,0) is then left with the far seam neighbor as its only live one. Where that fault splits the mesh, the bound and the fixpoint apply within each part. Rings of three or more parts, joins over more than two links, joins while a part is still labeling, other faults during a join and a trigger in the winning part during a join are left out.
 
@@ -651,7 +651,9 @@ The second removal run is the first join run with (0,0,0) removed, its removal c
 
 The model takes a removal as complete in the first cycle in which the node is idle in an epoch started while the command was set, holds no trigger and no head, sees every link in its present state, and has received from every live neighbor a word of its active epoch sent in idle, that is with a ``settled`` count of at least 1. It leaves out ``toward``, the output ports, the eject queues and the records, because no flit is ever on a link in the model, and it counts a word in the cycle it is received rather than two cycles later. The fault run checks the same property for removals of (0,0,1) and (0,1,1), but each of them holds a head at the start and the run moves only one head, so no head can enter a removed node there after it is empty.
 
-The flagged relabel run fails, and ``make model`` lists it as a known issue. It starts with (0,0,0) draining an epoch six after its active one, with its drain held until (1,0,0) drains, because a worm of (0,0,0) waits behind a head at (1,0,0) that needs a re-route. The rest has run that epoch. The z+ link of (0,0,0) falls, seen 0, 1, 4 or 12 cycles late, which starts an epoch in which (0,0,0) is unsafe in zy+, and (0,0,0) drains it, seven ahead. In any later cycle the z+ link of (1,0,0) falls, which starts an epoch that is far for (0,0,0), so (1,0,0) leaves it out as flagged. While (1,0,0) labels, its route epoch is its active one, its kept word of (0,0,0) of that epoch shows stable labels with (0,0,0) safe, and it counts (0,0,0) with that word. When its count reaches the diameter it drains, its route epoch becomes the target, of which it keeps no word of (0,0,0), and the lookahead word becomes the last stable word, of the epoch (0,0,0) drains, with (0,0,0) unsafe in zy+. That change clears the count, the router labels again and the word changes back, though its own labels never change. (1,0,0) never stays in draining, so (0,0,0) never runs and the settle bound fails 200 cycles after the second fall. The model takes the neighbor's stable word again in every cycle. With a refresh every ``RefreshPeriod`` cycles, the router drains until the next refresh of that word and then labels again.
+The flagged relabel run starts with (0,0,0) draining an epoch six after its active one, with its drain held until (1,0,0) drains, because a worm of (0,0,0) waits behind a head at (1,0,0) that needs a re-route. The rest has run that epoch. The z+ link of (0,0,0) falls, seen 0, 1, 4 or 12 cycles late, which starts an epoch in which (0,0,0) is unsafe in zy+, and (0,0,0) drains it, seven ahead. In any later cycle the z+ link of (1,0,0) falls, which starts an epoch that is far for (0,0,0), so (1,0,0) leaves it out as flagged. While (1,0,0) labels, its lookahead word for (0,0,0) is the kept word of its active epoch, with (0,0,0) safe. In draining it is the last stable word, of the epoch (0,0,0) drains, with (0,0,0) unsafe in zy+. The word changes on each change of phase, and only the masks toward (0,0,0) follow it, so (1,0,0) drains and runs, and then (0,0,0) runs. The run checks the properties of the join runs.
+
+We kept this run from an earlier rule, in which a change in the labels or the removal flag of a flagged neighbor's lookahead word cleared the count and the round. Under that rule the run fails the settle bound (310 states). Each entry of (1,0,0) into draining changes the word, the change clears the count, the router labels again and the word changes back, though its own labels never change. (1,0,0) never stays in draining, so (0,0,0) never runs, and the bound fails 200 cycles after the second fall.
 
 The pipeline model reads the labels and the kept words in one stage and writes them in the next, with no stall. The write stage is bypassed to the read stage for every scalar, for each kept entry being written and for the bank clear. It checks that no word or label update is lost or applied to the wrong epoch.
 

@@ -11,7 +11,7 @@ status=0
 # as a known issue fails (- when every property must hold)
 runs=(
   "sr_epoch_messages 0 13 -"
-  "sr_epoch_messages 14 14 every router runs the newest epoch within the settle bound"
+  "sr_epoch_messages 14 14 -"
   "sr_epoch_pipeline - - -"
 )
 

@@ -82,7 +82,6 @@ type
     look: array [Port] of Look;       -- lookahead word by the second rule
     recent: array [Port] of Look;     -- last word on the port when it showed stable labels
     kept_look: array [Port] of Look;  -- kept word of the active epoch when it shows stable labels
-    counted: array [Port] of Look;    -- lookahead word a flagged port is counted with
     heard: array [Port] of Epoch;     -- epoch of the last settled word, removed routers only
     removal_epoch: Epoch;             -- first epoch started with the removal command set
     complete: boolean;                -- removal complete
@@ -522,15 +521,25 @@ begin
 end;
 
 
--- a neighbor as the target labels count it: faulty, or unsafe in subnetwork s. A flagged
--- neighbor with no kept word counts with its lookahead word, and as unsafe while it has none.
+-- a neighbor as the target labels count it: faulty, or unsafe in subnetwork s. A neighbor
+-- with no kept word of the target counts as safe, flagged or not.
 function neighbor_bad(n: Node; p: Port; s: Sub): boolean;
-var word: Look;
 begin
   if !has_port(n, p) then return false; endif;
   if !router[n].link_up[p] | target_removed(n, p) then return true; endif;
   if !isundefined(router[n].kept_new[p].count) then return router[n].kept_new[p].unsafe[s]; endif;
-  if !behind_out(n, p) then return false; endif;
+  return false;
+end;
+
+-- the same for the usable masks toward the port. A flagged neighbor with no kept word counts
+-- with its lookahead word, and as unsafe while it has none.
+function mask_bad(n: Node; p: Port; s: Sub): boolean;
+var word: Look;
+begin
+  if neighbor_bad(n, p, s) then return true; endif;
+  if !router[n].link_up[p] | !isundefined(router[n].kept_new[p].count) | !behind_out(n, p) then
+    return false;
+  endif;
   word := lookahead(n, p);
   if isundefined(word.epoch) then return true; endif;
   return word.unsafe[s];
@@ -553,38 +562,18 @@ end;
 function usable(n: Node; p: Port; s: Sub): boolean;
 begin
   if !router[n].link_up[p] then return false; endif;
-  if router[n].phase = Drain then return !neighbor_bad(n, p, s); endif;
+  if router[n].phase = Drain then return !mask_bad(n, p, s); endif;
   if !router[n].run_alive[p] then return false; endif;
   return isundefined(router[n].kept_active[p][s]) | !router[n].kept_active[p][s];
 end;
 
--- a change of the labels or removal flag of the word a flagged port is counted with, or of
--- the own labels, clears the count and the round
+-- a change of the own labels clears the count and the round
 procedure recount(n: Node);
-var
-  word: Look;
-  labels: Labels;
-  changed: boolean;
+var labels: Labels;
 begin
   if router[n].phase = Idle then return; endif;
-  changed := false;
-  for p: Port do
-    if router[n].link_up[p] & behind_out(n, p) & isundefined(router[n].kept_new[p].count) then
-      word := lookahead(n, p);
-      if !isundefined(word.epoch) then
-        if !isundefined(router[n].counted[p].removed) then
-          changed := changed | word.unsafe != router[n].counted[p].unsafe |
-                     word.removed != router[n].counted[p].removed;
-        endif;
-        router[n].counted[p].unsafe := word.unsafe;
-        router[n].counted[p].removed := word.removed;
-      endif;
-    else
-      undefine router[n].counted[p];
-    endif;
-  endfor;
   labels := own_labels(n);
-  if changed | labels != router[n].shadow then
+  if labels != router[n].shadow then
     router[n].shadow := labels;
     router[n].count := 0;
     for q: Port do router[n].fresh[q] := false; endfor;
@@ -688,7 +677,6 @@ begin
     router[n].fresh[p] := false;
     undefine router[n].kept_new[p];
     router[n].neighbor_removed[p] := false;
-    undefine router[n].counted[p];
   endfor;
   router[n].shadow := own_labels(n);
   mark_pending(n);
@@ -737,7 +725,6 @@ begin
   undefine router[n].look[p];
   undefine router[n].recent[p];
   undefine router[n].kept_look[p];
-  undefine router[n].counted[p];
   undefine router[n].heard[p];
   if !isundefined(wait_node) & n = wait_node & p = hold_port & !alive[n][p] then hold_fallen := true; endif;
   if !alive[n][p] then
@@ -796,7 +783,7 @@ begin
     start_epoch(n, w.epoch);
   endif;
   if w.epoch != router[n].epoch then
-    recount(n);                      -- a neighbor flagged or no longer flagged, or its lookahead word changed
+    recount(n);                      -- own labels changed by a removal in the last word
     round_check(n);                  -- older word, sender catches up or is left out
     return;
   endif;
@@ -881,7 +868,6 @@ begin
   endfor;
   router[n].phase := Idle;
   router[n].flag_seen := false;
-  undefine router[n].counted;
   undefine router[n].shadow;
   undefine router[n].count;
   undefine router[n].fresh;
@@ -1528,7 +1514,6 @@ begin
     undefine router[n].look;
     undefine router[n].recent;
     undefine router[n].kept_look;
-    undefine router[n].counted;
     undefine router[n].last_removed;
     undefine router[n].heard;
     undefine router[n].removal_epoch;

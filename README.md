@@ -78,7 +78,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, e
 | clock on ASAP7, 3D build | 1.875 ns | synthesis only: worst setup slack +169.7 ps at the slow corner (`node_i` to `apb_rsp_o` in the register block), +369.6 ps register to register (local input to a switch allocator last-grant register), hold +1.1 ps at the fast corner, 379,166 cells | `make synth` |
 | clock on ASAP7, 4D build | 1.875 ns | synthesis only, before the switch allocator change of this version: worst setup slack -123.3 ps at the slow corner (switch allocator crossbar select register to an output arbiter's last-grant register), hold +1.1 ps at the fast corner, 386,813 cells. Not yet synthesized with the change | `make synth` |
 
-The label and epoch protocol is model-checked in rumur: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, two parts that join 8 and 9 epochs apart, a link that fails while the target is seven ahead, a router seven ahead whose drain is held until a link has fallen and risen (with the rest of the mesh five or six epochs after its target), a join eight epochs apart with the losing end's drain held, a join over two links whose losing seam router is held seven ahead until a head crosses the seam, a removal at a flagged router held seven ahead, a router that drains with two flagged neighbors and re-routes a head toward them, and a removed node that leaves its neighbor out as far. It keeps a lookahead word of any epoch on every port, counts a flagged neighbor with its lookahead word and takes a neighbor's removal from its last word. It moves heads with the epoch of their lookahead word and checks that every head arrives with an epoch its receiver can order, that no head enters a removed node after completion, that no neighbor's word of the route epoch shows a removed node alive after completion, and that no head for a reachable node is sunk (76,993 states, no error, 89 s, over start modes 0 to 13). Its flagged relabel run (mode 14) fails, see Known issues. The pipeline model of one corner router is unchanged (221,305 states, no error, 139 s). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
+The label and epoch protocol is model-checked in rumur: the message model on a 2x2x3 mesh in lock-step cycles with one fault and the same link back up, two parts that join 8 and 9 epochs apart, a link that fails while the target is seven ahead, a router seven ahead whose drain is held until a link has fallen and risen (with the rest of the mesh five or six epochs after its target), a join eight epochs apart with the losing end's drain held, a join over two links whose losing seam router is held seven ahead until a head crosses the seam, a removal at a flagged router held seven ahead, a router that drains with two flagged neighbors and re-routes a head toward them, and a removed node that leaves its neighbor out as far. It keeps a lookahead word of any epoch on every port, counts a flagged neighbor as safe in its own labels, with the usable masks toward it taken from its lookahead word, and takes a neighbor's removal from its last word. It moves heads with the epoch of their lookahead word and checks that every head arrives with an epoch its receiver can order, that no head enters a removed node after completion, that no neighbor's word of the route epoch shows a removed node alive after completion, and that no head for a reachable node is sunk (76,934 states, no error, 91 s, over start modes 0 to 13). Its flagged relabel run (mode 14), in which the lookahead word of a flagged neighbor changes with the phase of the router, passes (2,795 states, no error, 1 s). The pipeline model of one corner router is unchanged (221,305 states, no error, 149 s). Both are run by `make model`, outside CI. What each leaves out is in the specification under "Protocol model".
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (unbounded, k-induction at depth 3, on the 32-slot buffer), that a drained router runs the new epoch in the next cycle and completes a removal only when every term of Node removal holds (unbounded), and that an input VC holding a waiting head has it allocated or re-routed within the drain bound `B = R + G` of the specification (unbounded, for allocator grant times G of 16 and 64 cycles). The six proofs took 615 CPU seconds on a loaded machine. The proofs, their sizes and run times are in `doc/verification.rst`.
 
@@ -115,7 +115,6 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - A head's `epoch` is one of its receiver's own epochs, taken from the lookahead word it was routed from, and the receiver compares it by serial arithmetic. The comparison fails when the receiver has run eight or more epochs since that word: a head that is allocated and waits unsent that long, or a head routed from a lookahead word that its sender kept while the receiver moved on (Heads and epochs). Nothing bounds either wait.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). A flagged neighbor is counted as unsafe instead and does not cause this. No test or model run reaches the case.
 - A removed node that leaves a router out as far runs its own epochs, and between them its idle word has `behind` clear and an epoch older than the router's target. The router then counts the node in its rounds as safe and not removed, and its own word of the route epoch shows the node alive while it drains, after the node's removal is complete (design review E2; `label_3d_removal_flagged` and `label_4d_removal_flagged`, marked `removed_counted`). In those tests the router's labels change with the node, so it returns to labeling. A router whose labels do not depend on the node would stay in draining with the node alive, which the argument of Node removal does not allow for.
-- A router that leaves a flagged neighbor out and counts it with the neighbor's lookahead word can be kept from draining (the flagged relabel run of the message model, listed as a known issue by `make model`). While it labels, its route epoch is its active one, and the lookahead word is the neighbor's kept word of that epoch. In draining it is the neighbor's last stable word, of the epoch the neighbor drains. When these two words differ in labels, the change clears the count on each entry to draining, so the router labels again at once, and a flagged router whose drain waits on a re-route there never runs. With the refresh every `RefreshPeriod` cycles the router drains until the next refresh of that word.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
