@@ -1358,14 +1358,14 @@ module tb_label_mesh
     endfunction
 
     // Labels declared stable are the last ones the router advertised for the epoch. While a
-    // flagged neighbor is left out they can be less unsafe than the fixpoint, and only the
-    // labels the router runs with are judged.
+    // neighbor's word is of an older epoch they can be less unsafe than the fixpoint, so such a
+    // declaration neither counts as one for the epoch nor is judged.
     function void declare(int unsigned n);
       longint g;
       g = gen_of(epoch_state[n].target);
+      if (leaves_flagged_out(n)) return;
       if (!gen_declared.exists(g)) gen_declared[g] = cycle;
       if (was_alone[n] || adv_at[n] < 0 || adv_word[n].epoch != epoch_state[n].target) return;
-      if (leaves_flagged_out(n)) return;
       add_claim(ClaimDeclared, n, g, adv_word[n].label);
     endfunction
 
