@@ -169,6 +169,8 @@ The label bench keeps every word received on a port since that end of the link r
 
 The specification gives no latency from a received word to its lookahead word, so the 4 cycles are the bench's own. The bench does not check that a qualifying kept word of the route epoch is preferred to a later stable word of another epoch.
 
+The bench judges the labels that routers declare stable, run and advertise after a declaration against the PN fixpoint of the epoch. A declaration made while a live neighbor's last word is of an epoch that the router's target beats, flagged or still catching up, is not judged and does not count as the epoch's declaration, because the specification lets such a router count that neighbor as safe until its word of the target comes. The labels it runs with are still judged.
+
 A draining router that keeps no word of its target from a live neighbor that is flagged or whose last word advertises removal is compared with a reference once everything it counts has held still for 8 cycles (``flagged_labels``). The reference applies the PN rule, the ``usable`` masks with the dead-end term and the ``alive`` bits to what the router counts for each port: faulty for a link down, an ``OVERRIDE`` entry or a removal flag, the labels and masks of the kept word of the target, and for a flagged neighbor safe in the labels, with the ``usable`` bits toward it and the dead-end term taken from the last stable word received on the port, or clear when there is none. The comparison is skipped while a live neighbor is far or has sent no word since its link rose, because such a neighbor counts as safe with no word to take the dead-end term's hd bits from, and while a word of the target was received but is not the last word. That a change of a flagged neighbor's counted word clears the count and the round is not checked.
 
 The ``join_older_words`` scenario cuts the mesh between x = 1 and x = 2 (x = 0 and x = 1 in 4D). The high router next to the seam at y = 1, z = 1 (and w = 1) drains seven epochs ahead of its active one with its drain bit held while the rest of its part runs them, and the low part moves on to two epochs after that target. When the seam link between the two routers rises, the low end starts an epoch that is far for the high end, the high end sets ``behind``, and the low end leaves it out as flagged. Once the low end drains that way, its seam port must be in use with the high end's last stable word, of an epoch older than the low end's route epoch (``seam_lookahead``). The drain bit of the high end is then released, as when a packet that waited at the low end for the seam port has been ejected, and the mesh must settle.
