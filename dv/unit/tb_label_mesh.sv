@@ -1324,7 +1324,10 @@ module tb_label_mesh
           longint g;
           g = gen_of(w.epoch);
           // A router that was cut off numbers its own epochs, so its words are not claims on the mesh's
+          // Only stable words are final, and a router that counted a neighbor catching up as safe
+          // shows lower counts while its labels change
           if (!was_alone[n] && gen_declared.exists(g) && gen_declared[g] < cycle && !leaves_flagged_out(n) &&
+              (w.stability == diameter_value || now.phase == EpochIdle) &&
               (!word_claimed[n].exists(g) || word_claimed[n][g] != w.label)) begin
             word_claimed[n][g] = w.label;
             add_claim(ClaimWord, n, g, w.label);
