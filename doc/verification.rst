@@ -286,7 +286,7 @@ M42    input VC       link_down_3d_interior   killed by the input VC's record as
 M43    input buffer   ip3d_x_random_seed1     survived, and also ``ip3d_x_link_seed1`` and ``trigger_during_drain``, waived
 =====  =============  ======================  ==========================================================================
 
-M43 marks a head written with the current epoch as old. The head's decode clears the bit again, so the drain only waits a few cycles longer, which no test measures.
+M43 marked a head written with the current epoch as old. The head's decode cleared the bit again, so the drain only waited a few cycles longer, which no test measured. It was waived, and it left the table when the epoch compare of its line was replaced by an equality test, because its line is gone.
 
 Throughput
 ==========
@@ -769,7 +769,6 @@ M38    local input          backpressure                  killed, a next-hop rou
 M39    output port          out3d_cut_seed5               killed, ``ovc_free_o`` high on a held VC
 M41    output port          out3d_cut_seed5               killed, a record that no link fall called for
 M42    input port           link_down_3d_interior         killed by ``PacketRecordSlotFree``
-M43    input port           ip3d_x_random_seed1           waived, not run (``waivers.tsv``)
 M44    route compute        route_compute_random_seed1    killed, 44,896 of 2,000,000 routes differ from the model
 M45    route compute        route_compute_random_seed1    killed, 49,484 of 2,000,000 routes differ from the model
 M46    label engine         label_3d_random_seed14        killed, a join after reset does not settle within the bench's bound

@@ -116,7 +116,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - A router does not run its target epoch while a head that holds an output VC waits unsent for credits, although Heads and epochs counts only heads not yet allocated as old-epoch heads. The input buffer sets the old bit of every held head when `target` changes, a head already allocated included, and clears it only at an allocation or a re-route. In `flagged_pair_reroute_3d` and `_4d` the x- neighbor of the router stays in draining for as long as the packet waits there with its credits withheld, so the test does not require that neighbor to run. A drain can thus wait on the credits of a downstream router.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
-- Two mutant rows are waived with their reasons in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early) and M43 (the old bit of a head written with a current epoch), because no present test measures injection latency with a full skid or the drain to the cycle.
+- One mutant row is waived with its reason in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early), because no present test measures injection latency with a full skid.
 - `ip3d_x_cut_queue_seed1`, `ip3d_y_cut_queue_seed2` and `ip4d_w_cut_queue_seed3` fail their own check that the cut-record guard held a worm back (marked `guard_reach`). With the records counted as Fault records states (the one on offer has left the queue), no round of the scenario has a worm to hold back while two records wait behind the one on offer (design review E12). Every cut record is offered with its fields and none is lost.
 - The mesh monitor holds every label set that an epoch number can have (a held trigger's change, each way in which the neighbors of a group of flagged routers can count them), each computed by the reference model, and accepts a next-hop route that matches any of them. Its sets count a left-out flagged router with the labels of its lookahead word in its neighbors' labels as well as in their masks, where the specification counts it as safe in the labels, so in that state its check is not exactly the specification's. The flagged tests passed with it, and it has not been brought in line. In the link flap burst and join tests these sets pile up (up to 72 for one epoch in `link_flap_burst_3d` and 87 in `mesh_join_9`), so the check there is looser than in the other fault tests. Where more than 64 ways arise at once (8,192 in `mesh_join_9`, with 13 routers left out within 14 cycles of their links coming up), the monitor makes sets for the first 64 only, so it can refuse a route that the specification allows, though it never accepts one more. The time after which a trigger counts as held (8 cycles) was taken from runs, and the 14 cycles after which a port has the lookahead word of a flagged neighbor were chosen from the link latency, neither from the specification. The monitor is not told about `OVERRIDE` writes.
 - The local input has no testbench of its own.
