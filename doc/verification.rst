@@ -169,7 +169,7 @@ The label bench keeps every word received on a port since that end of the link r
 
 The specification gives no latency from a received word to its lookahead word, so the 4 cycles are the bench's own. The bench does not check that a qualifying kept word of the route epoch is preferred to a later stable word of another epoch.
 
-The bench judges the labels that routers declare stable, run and advertise after a declaration against the PN fixpoint of the epoch. A declaration made while a live neighbor's last word is of an epoch that the router's target beats, flagged or still catching up, is not judged and does not count as the epoch's declaration, because the specification lets such a router count that neighbor as safe until its word of the target comes. A word advertised after a declaration is judged only when it shows stable labels or is sent in idle. The labels it runs with are still judged.
+The bench judges the labels that routers declare stable, run and advertise after a declaration against the PN fixpoint of the epoch. A declaration made while a live neighbor's last word is of an epoch that the router's target beats, flagged or still catching up, is not judged and does not count as the epoch's declaration, because the specification lets such a router count that neighbor as safe until its word of the target comes. A word advertised after a declaration is judged only when it shows stable labels or is sent in idle, and not from a cycle in which such a neighbor was counted until the router declares or runs again, because the neighbor's word of the target reaches the router's own words a few cycles after it arrives. The labels it runs with are still judged.
 
 A draining router that keeps no word of its target from a live neighbor that is flagged or whose last word advertises removal is compared with a reference once everything it counts has held still for 8 cycles (``flagged_labels``). The reference applies the PN rule, the ``usable`` masks with the dead-end term and the ``alive`` bits to what the router counts for each port: faulty for a link down, an ``OVERRIDE`` entry or a removal flag, the labels and masks of the kept word of the target, and for a flagged neighbor safe in the labels, with the ``usable`` bits toward it and the dead-end term taken from the last stable word received on the port, or clear when there is none. The comparison is skipped while a live neighbor is far or has sent no word since its link rose, because such a neighbor counts as safe with no word to take the dead-end term's hd bits from, and while a word of the target was received but is not the last word. That a change of a flagged neighbor's counted word clears the count and the round is not checked.
 

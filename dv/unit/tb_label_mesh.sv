@@ -196,6 +196,7 @@ module tb_label_mesh
     longint      link_fall    [NumNodes][NumNetPorts];     // last fall at either end
     sr_sb_word_t rx_word      [NumNodes][NumNetPorts];     // last word delivered at this end
     bit          rx_fresh     [NumNodes][NumNetPorts];     // a word arrived since this end rose
+    bit          catching     [NumNodes];                  // counted a neighbor of an older epoch since the last declaration or run
     logic [15:0] rx_epochs    [NumNodes][NumNetPorts];     // epochs heard since this end rose
     longint      rx_at        [NumNodes][NumNetPorts];
     longint      tx_at        [NumNodes][NumNetPorts];     // last valid word on the pins
@@ -998,7 +999,11 @@ module tb_label_mesh
         check_soft(last_run[n] >= cycle - 1, "label outside run", $sformatf("%s: active labels changed from %s to %s outside a run",
                                                                              node_text(n), labels_text(label_prev[n]),
                                                                              labels_text(active_label[n])));
-      if (ran[n] && last_run[n] == cycle - 1) add_claim(ClaimRun, n, gen_of(now.active), active_label[n]);
+      if (leaves_flagged_out(n)) catching[n] = 1;
+      if (ran[n] && last_run[n] == cycle - 1) begin
+        add_claim(ClaimRun, n, gen_of(now.active), active_label[n]);
+        catching[n] = 0;
+      end
 
       // Ports in use only while up and after a word
       for (int unsigned p = 1; p <= NumNetPorts; p++) begin
@@ -1326,7 +1331,8 @@ module tb_label_mesh
           // A router that was cut off numbers its own epochs, so its words are not claims on the mesh's
           // Only stable words are final, and a router that counted a neighbor catching up as safe
           // shows lower counts while its labels change
-          if (!was_alone[n] && gen_declared.exists(g) && gen_declared[g] < cycle && !leaves_flagged_out(n) &&
+          if (leaves_flagged_out(n)) catching[n] = 1;
+          if (!was_alone[n] && gen_declared.exists(g) && gen_declared[g] < cycle && !catching[n] &&
               (w.stability == diameter_value || now.phase == EpochIdle) &&
               (!word_claimed[n].exists(g) || word_claimed[n][g] != w.label)) begin
             word_claimed[n][g] = w.label;
@@ -1367,6 +1373,7 @@ module tb_label_mesh
       longint g;
       g = gen_of(epoch_state[n].target);
       if (leaves_flagged_out(n)) return;
+      catching[n] = 0;
       if (!gen_declared.exists(g)) gen_declared[g] = cycle;
       if (was_alone[n] || adv_at[n] < 0 || adv_word[n].epoch != epoch_state[n].target) return;
       add_claim(ClaimDeclared, n, g, adv_word[n].label);
