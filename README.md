@@ -88,7 +88,7 @@ The synthesis figures come from the synthesized netlist with an ideal clock and 
 
 The 3D router synthesizes to about 379,100 cells, far more than the roughly 40,000 that place and route here, so `make pnr` runs the stock OpenROAD flow on ASAP7 one unit at a time: input port, local input, output port, local output, VC allocator, switch allocator, crossbar, route computation, label engine, reconfiguration controller and register block. Each unit is built in the 3D configuration through a wrapper in `syn/` that adds no logic. One configuration file and one SDC serve every unit. Each signal between two units has one arrival time and one earliest arrival, 20 ps after the clock. The receiving unit takes them as its input delays and the sending unit must meet both at its output, so the setup budgets of the two units on a path add up to the 1.875 ns period and their hold checks meet at the same 20 ps. Router pins keep their own external minimums of 20 ps at inputs and 0 at outputs. The flow repairs hold to 25 ps, and to 40 ps in the reconfiguration controller, because the BC hold slack of the unit outputs came out up to 18 ps lower after detailed routing than the global route estimate that the repair works from, and 25 ps lower on the controller's status outputs. The reset is timed from the clock tree step on.
 
-The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The label engine, the input port and the local input were laid out on this version, the reconfiguration controller and the output port after their second timing change, which this version keeps. The detailed routing of the label engine, the input port, the reconfiguration controller and the output port was stopped once (killed when memory ran out, or stopped to free memory for another layout) and resumed from its global route, so their times are the sum of both parts. The VC allocator row is of the version before the second timing change, which did not lay out (see Known issues).
+The table gives the units laid out by `make pnr`, one to three units at a time on 8 cores shared with other builds, each read by `make pnr-report`. Slack is in ps. The hold columns include the reset removal checks. The label engine, the input port and the local input were laid out on this version, the reconfiguration controller and the output port after their second timing change, which this version keeps. The detailed routing of the input port, the reconfiguration controller and the output port was stopped once (killed when memory ran out, or stopped to free memory for another layout) and resumed from its global route, so their times are the sum of both parts. The VC allocator row is of the version before the second timing change, which did not lay out (see Known issues).
 
 | unit | cells | area (um2) | setup WC | setup BC | hold WC | hold BC | DRC violations | unrouted nets | run time (min) |
 |---|---|---|---|---|---|---|---|---|---|
@@ -101,7 +101,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 | output port | 8,519 | 1,223.7 | -4.0 | +46.9 | +48.9 | +6.0 | 0 | 0 | 34.9 |
 | reconfiguration controller | 10,537 | 1,576.9 | +6.6 | +207.2 | +70.5 | +16.2 | 0 | 0 | 52.4 |
 | input port | 46,826 | 6,053.1 | -295.4 | -36.6 | +79.9 | +35.1 | 0 | 0 | 145.2 |
-| label engine | 22,821 | 2,723.4 | -263.8 | -43.7 | +57.2 | +19.3 | 0 | 0 | 88.9 |
+| label engine | 22,328 | 2,651.8 | -270.6 | -51.6 | +60.1 | +21.4 | 0 | 0 | 33.1 |
 | local input | 45,759 | 5,970.8 | -284.0 | -30.8 | +78.9 | +34.7 | 0 | 0 | 158.1 |
 
 ## Known issues
@@ -122,6 +122,6 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - The local input has no testbench of its own.
 - Coverage is not part of CI. `make test COVERAGE=1` and `make coverage` collect line, branch and cover-point data over the whole suite, but the whole suite has never finished under coverage, so no whole-suite figure is stated. The coverage build of the mesh bench's router block alone takes more than 25 CPU minutes.
 - The drain bound of the specification (Heads and epochs) is proved for one input VC (`fv_drain`), with the re-route time R = 12 and the allocator's grant time G assumed. Neither time is proved, and heads queued behind another packet of their VC are not covered. The proof counts from the cycle after the input VC sees the target's mask of alive neighbors, the second or third cycle of draining, while the specification counts from the first.
-- Five units miss timing after `make pnr` (table above), and the other six pass. The label engine, the output port and the VC allocator miss after two timing changes each. The input port and the local input were laid out on the version before this one and again on this one, with no change aimed at their timing, and miss by about the same amounts both times. The second timing changes keep every port's value in every cycle. They were checked by the unit tests, the unit's proof where one exists, and a comparison with the old unit that is not committed: a Yosys equivalence proof for the output port, random co-simulation for the label engine and the VC allocator, and a proof with a four-entry record queue for the reconfiguration controller, which now passes. The output port misses by 4.0 ps at the WC corner, from `alloc_i` to `ovc_free_o`, a path of four cells in 0.05 of the period. The label engine misses by 263.8 ps at the WC corner, from `epoch_i` through the route epoch compare to `neighbor_word_o`, and by 43.7 ps at the BC corner, from `link_up_i` to `neighbor_word_o`. An input at 0.15 or a pin at 0.25 of the period leaves 94 to 281 ps to a label output due at 0.30, which no RTL change inside the unit can meet. The input port misses by 295.4 ps at the WC corner and 36.6 ps at the BC corner, and the local input by 284.0 and 30.8 ps, all from `epoch_i` to `sa_req_o`. Only the phase bits of `epoch_i` reach `sa_req_o`, through 13 levels of generic gates, and the signal arrives at 0.15 of the period for an output due at 0.25, so 187.5 ps remain. The input port also misses reset recovery by 81.6 ps at the WC corner, through the flow's buffer chain on `rst_ni` to the input buffer's control registers, which the local input now meets. A change of the input VC request (registered front-slot control bits and per-candidate port flags) was written and tested on the version before this one, estimated from gate delays, not measured, to leave about 190 to 210 ps at the WC corner, and not kept. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o` (0.40 of the period against about 1,170 ps of logic). A matrix form of its arbiters reached -27.9 ps at floorplan with 2.5 times the cells, and its layout failed in global routing with congestion at 40% utilization, so it is not in this version. Closing the input-to-output paths of the label engine, the input ports and the VC allocator needs a change of the port budgets or of the pipeline.
+- Five units miss timing after `make pnr` (table above), and the other six pass. The label engine, the output port and the VC allocator miss after two timing changes each. The input port and the local input were laid out on the version before this one and again on this one, with no change aimed at their timing, and miss by about the same amounts both times. The second timing changes keep every port's value in every cycle. They were checked by the unit tests, the unit's proof where one exists, and a comparison with the old unit that is not committed: a Yosys equivalence proof for the output port, random co-simulation for the label engine and the VC allocator, and a proof with a four-entry record queue for the reconfiguration controller, which now passes. The output port misses by 4.0 ps at the WC corner, from `alloc_i` to `ovc_free_o`, a path of four cells in 0.05 of the period. The label engine misses by 270.6 ps at the WC corner, from `epoch_i` through the route epoch compare to `neighbor_word_o`, and by 51.6 ps at the BC corner, from `link_up_i` to `neighbor_word_o`. An input at 0.15 or a pin at 0.25 of the period leaves 94 to 281 ps to a label output due at 0.30, which no RTL change inside the unit can meet. The input port misses by 295.4 ps at the WC corner and 36.6 ps at the BC corner, and the local input by 284.0 and 30.8 ps, all from `epoch_i` to `sa_req_o`. Only the phase bits of `epoch_i` reach `sa_req_o`, through 13 levels of generic gates, and the signal arrives at 0.15 of the period for an output due at 0.25, so 187.5 ps remain. The input port also misses reset recovery by 81.6 ps at the WC corner, through the flow's buffer chain on `rst_ni` to the input buffer's control registers, which the local input now meets. A change of the input VC request (registered front-slot control bits and per-candidate port flags) was written and tested on the version before this one, estimated from gate delays, not measured, to leave about 190 to 210 ps at the WC corner, and not kept. The VC allocator misses by 423.3 ps, from `ovc_free_i` to `win_o` (0.40 of the period against about 1,170 ps of logic). A matrix form of its arbiters reached -27.9 ps at floorplan with 2.5 times the cells, and its layout failed in global routing with congestion at 40% utilization, so it is not in this version. Closing the input-to-output paths of the label engine, the input ports and the VC allocator needs a change of the port budgets or of the pipeline.
 - The 4D build has not been synthesized since the switch allocator change of this version, so its miss of 123 ps before that change is not shown closed.
 - `make gate` passes its reset check from X in Icarus on the 3D netlist of an earlier version, but its mesh test with the netlist at one router has never finished building: Verilator converts the netlist and the two RTL router blocks side by side at about 4.5 GB each, and both tries were stopped after more than 20 minutes.
