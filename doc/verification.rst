@@ -177,7 +177,7 @@ The ``join_older_words`` scenario cuts the mesh between x = 1 and x = 2 (x = 0 a
 
 The ``flagged_pair`` and ``flagged_unsafe`` scenarios write ``OVERRIDE`` seven times at a router, toggling its z- entry, while the drain bits of one or two of its neighbors are held and every other router runs each epoch. The held neighbors drain seven epochs past their active one, so the eighth write starts an epoch that is far for them, and the router drains it with them left out as flagged. In ``flagged_pair`` the router is the interior one and its x+ and y+ neighbors are held, with every label safe. In ``flagged_unsafe`` the interior router is held with its x+ and y+ links down, so its words show it unsafe in xy+, and its y- neighbor, whose x- link is down too, is the router checked. That router would be unsafe in xy+ only through the held router's lookahead labels. That router is safe in xy+ in the specification's labels, and its ``usable`` bit toward the held router is clear. Each test checks that its reference differs from counting the flagged neighbors unsafe in every subnetwork (``flagged_pair``) or with their lookahead labels in the own labels (``flagged_unsafe``), and then compares the router's word as above.
 
-With the label engine that took no word older than the route epoch as a lookahead word and counted a flagged neighbor as unsafe in every subnetwork, all six tests fail in ``make test``. ``join_older_words`` fails ``lookahead_rule`` because the low end's seam port stays out of use (cycle 5375 in 3D, 4935 in 4D). ``flagged_pair`` and ``flagged_unsafe`` fail ``flagged_labels`` at a neighbor of a held router whose ``usable`` bits toward it are clear in every subnetwork (cycles 2625 and 3246 in 3D, 2160 and 2782 in 4D).
+With the label engine that took no word older than the route epoch as a lookahead word and counted a flagged neighbor as unsafe in every subnetwork, all six tests fail in ``make test``. ``join_older_words`` fails ``lookahead_rule`` because the low end's seam port stays out of use (cycle 5375 in 3D, 4935 in 4D). ``flagged_pair`` and ``flagged_unsafe`` fail ``flagged_labels`` at a neighbor of a held router whose ``usable`` bits toward it are clear in every subnetwork (cycles 2625 and 3246 in 3D, 2160 and 2782 in 4D). Those runs used a first form of the reference that also counted a flagged neighbor's lookahead labels in the router's own labels. With the present reference, which counts it as safe there, the two tests pass with the present label engine and were not run again with the old one.
 
 Join over two links
 ===================
