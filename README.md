@@ -114,6 +114,7 @@ The table gives the units laid out by `make pnr`, one to three units at a time o
 - A head's `epoch` is one of its receiver's own epochs, and the receiver compares it for equality with its active and target epochs. A head whose receiver has run sixteen or more epochs since that word can match one of them by wrapping and be honored with an old route (Heads and epochs). Nothing bounds the time a head can wait unsent at its sender.
 - A router seven epochs ahead of its active epoch can see a neighbor's word as far without any join and then run its target epoch with that far neighbor counted as safe, so for that epoch its labels can differ from the fixpoint and packets can be routed into a dead end and sunk (design review Q2). No test or model run reaches the case.
 - A router does not run its target epoch while a head that holds an output VC waits unsent for credits, although Heads and epochs counts only heads not yet allocated as old-epoch heads. The input buffer sets the old bit of every held head when `target` changes, a head already allocated included, and clears it only at an allocation or a re-route. In `flagged_pair_reroute_3d` and `_4d` the x- neighbor of the router stays in draining for as long as the packet waits there with its credits withheld, so the test does not require that neighbor to run. A drain can thus wait on the credits of a downstream router.
+- `seven_ahead_far_3d` and `seven_ahead_far_4d` fail their own check that every step of their case was reached (marked `case_steps`). The case needs two heads routed from the held router's stable word while its x- neighbor still labels that epoch, and that neighbor enters draining in the cycle the word reaches it, so the bench does not build the step. The label bench's `far_eight_drain` tests check at the label engine that the port comes into use on the far neighbor's stable word.
 - A node being removed that loses its last live link while a worm leaves on it can complete a cycle or two before a cut flit reaches the neighbor (design review N2). The packet is reported by its cut record.
 - A packet queued behind another in the same VC leaves two cycles after that packet's tail, and three after a single-flit packet, so a VC streaming back-to-back packets loses a cycle per packet.
 - One mutant row is waived with its reason in `dv/mutants/waivers.tsv`: M37 (a local input ready raised a cycle early), because no present test measures injection latency with a full skid.
