@@ -59,7 +59,7 @@ A test that misses a target of the requirements stays in its list with a mark th
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` starts lint with elaboration, the formal proofs, the mutant rows and the tests side by side. It was run once on a clean clone of this version, before the README's last edit, with an empty HOME on 8 cores with no layout running, and took 1,823 s. Lint, elaboration and the six proofs passed, the tests ended with 202 passed, 0 failed and 11 known issues, each failing only its named check, and all 35 mutant rows that are not waived were killed. The run ended with `243 passed, 0 failed`. The time on two cores was not measured.
+`.ci/run` starts lint with elaboration, the formal proofs, the mutant rows and the tests side by side. It was run once on a clean clone of this version, before the README's last edits, with an empty HOME on 8 cores with no layout running, and took 2,054 s. Lint, elaboration and the six proofs passed, the tests ended with 230 passed, 0 failed and 9 known issues, each failing only its named check, and all 35 mutant rows that are not waived were killed. The run ended with `271 passed, 0 failed`. The time on two cores was not measured, and `dv/tests/durations.txt` lacks the tests added in the last two versions, so the runner starts those in list order.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
@@ -82,7 +82,7 @@ The label and epoch protocol is model-checked in rumur: the message model on a 2
 
 `make formal` proves one-hot allocation (unbounded, 3D and 4D, with requests that leave by their arrival port on the last plane's hd+, ld+ and ld- ports), that the output port never overruns its receiver (unbounded, k-induction at depth 3, on the 32-slot buffer), that a drained router runs the new epoch in the next cycle and completes a removal only when every term of Node removal holds (unbounded), and that an input VC holding a waiting head has it allocated or re-routed within the drain bound `B = R + G` of the specification (unbounded, for allocator grant times G of 16 and 64 cycles). The six proofs took 615 CPU seconds on a loaded machine. The proofs, their sizes and run times are in `doc/verification.rst`.
 
-`make mutants` runs the 37 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. Two rows are waived. The other 35 were run on this version in the `.ci/run` above, and every one was killed (see `doc/verification.rst`).
+`make mutants` runs the 36 rows of `dv/mutants/mutants.tsv`, deliberate test bugs of one line each, applied to copies of the RTL. One row is waived. The other 35 were run on this version in the `.ci/run` above, and every one was killed (see `doc/verification.rst`).
 
 The synthesis figures come from the synthesized netlist with an ideal clock and no wire load, so they are not sign-off timing. The 3D figures were measured on the version before the re-route of returned heads, the one cut record per packet, the `behind` flag, the epoch rule changes and the timing changes of this version, and the 4D figures on a version before that. Neither build was synthesized again with those changes.
 
