@@ -59,7 +59,7 @@ A test that misses a target of the requirements stays in its list with a mark th
 
 Test command: `make lint elab test formal mutants`
 
-`.ci/run` starts lint with elaboration, the formal proofs, the mutant rows and the tests side by side. It was run once on a clean clone of this version, before the README's last edits, with an empty HOME on 8 cores with no layout running, and took 2,054 s. Lint, elaboration and the six proofs passed, the tests ended with 230 passed, 0 failed and 9 known issues, each failing only its named check, and all 35 mutant rows that are not waived were killed. The run ended with `271 passed, 0 failed`. The time on two cores was not measured, and `dv/tests/durations.txt` lacks the tests added in the last two versions, so the runner starts those in list order.
+`.ci/run` starts lint with elaboration, the formal proofs, the mutant rows and the tests side by side. It was run once on a clean clone of this version, before the last edits of this README and the verification notes, with an empty HOME on 8 cores with no layout running, and took 2,054 s. Lint, elaboration and the six proofs passed, the tests ended with 230 passed, 0 failed and 9 known issues, each failing only its named check, and all 35 mutant rows that are not waived were killed. The run ended with `271 passed, 0 failed`. The time on two cores was not measured, and `dv/tests/durations.txt` lacks the tests added in the last two versions, so the runner starts those in list order.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy, Python 3, and for `make synth` the OpenROAD flow scripts in `$FLOW_HOME`.
 
