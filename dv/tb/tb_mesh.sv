@@ -3680,8 +3680,10 @@ module tb_mesh;
     $display("%s: words of %s on port %0d (cycle:epoch/count) %s", name, env.node_str(n), p + 1, text);
   endfunction
 
-  // Every listed router runs epoch for 200 cycles in a row
-  task automatic wait_group(int unsigned nodes[$], sr_epoch_t epoch, longint budget, string what);
+  // Every listed router runs epoch for 200 cycles in a row. With a case name a miss means the
+  // case was not built.
+  task automatic wait_group(int unsigned nodes[$], sr_epoch_t epoch, longint budget, string what,
+                            string case_name = "");
     longint start;
     longint since;
     start = cycle;
@@ -3703,7 +3705,10 @@ module tb_mesh;
           if (run_epoch[nodes[i]] != epoch && shown++ < 8)
             $display("router %s runs epoch %0d, advertises %0d", env.node_str(nodes[i]), run_epoch[nodes[i]],
                      env.advertised[nodes[i]]);
-        sr_tb_log::fail($sformatf("%s not running epoch %0d %0d cycles after cycle %0d", what, epoch, budget, start));
+        if (case_name != "")
+          steps_fail(case_name, $sformatf("%s not running epoch %0d %0d cycles after cycle %0d", what, epoch, budget,
+                                          start));
+        else sr_tb_log::fail($sformatf("%s not running epoch %0d %0d cycles after cycle %0d", what, epoch, budget, start));
       end
       wait_cycles(1);
     end
@@ -4530,35 +4535,6 @@ module tb_mesh;
 
   // JOIN OVER TWO LINKS
 
-  // Every listed router runs epoch for 200 cycles in a row, or the case was not built
-  task automatic case_group_runs(string name, int unsigned nodes[$], sr_epoch_t epoch, longint budget, string what);
-    longint start;
-    longint since;
-    start = cycle;
-    since = -1;
-    forever begin
-      bit running;
-      running = 1;
-      foreach (nodes[i]) if (run_epoch[nodes[i]] != epoch) running = 0;
-      if (running) begin
-        if (since < 0) since = cycle;
-        if (cycle - since >= 200) break;
-      end else begin
-        since = -1;
-      end
-      if (cycle - start > budget) begin
-        int unsigned shown;
-        shown = 0;
-        foreach (nodes[i])
-          if (run_epoch[nodes[i]] != epoch && shown++ < 8)
-            $display("router %s runs epoch %0d, advertises %0d", env.node_str(nodes[i]), run_epoch[nodes[i]],
-                     env.advertised[nodes[i]]);
-        steps_fail(name, $sformatf("%s not running epoch %0d %0d cycles after cycle %0d", what, epoch, budget, start));
-      end
-      wait_cycles(1);
-    end
-  endtask
-
   // Flits of one packet sent on a watched pin
   function automatic int unsigned packet_flits_sent(int unsigned n, int unsigned p, int unsigned id);
     int unsigned count;
@@ -4697,7 +4673,7 @@ module tb_mesh;
     for (int step = 1; step <= 7; step++) begin
       override_value[z_minus] = ~override_value[z_minus];
       apb_push(losing, OpWrite, RegOverride, override_value);
-      case_group_runs(name, around, active + sr_epoch_t'(step), 6000, "every router but L");
+      wait_group(around, active + sr_epoch_t'(step), 6000, "every router but L", name);
     end
     read_registers(nodes, RegEpoch, values);
     $display("%s: A = %0d, L EPOCH %s after seven writes", name, active, epoch_str(values[1]));
@@ -4713,7 +4689,7 @@ module tb_mesh;
     for (int step = 8; step <= 9; step++) begin
       override_value[y_plus] = ~override_value[y_plus];
       apb_push(router, OpWrite, RegOverride, override_value);
-      case_group_runs(name, others, active + sr_epoch_t'(step), 6000, "W's part less M");
+      wait_group(others, active + sr_epoch_t'(step), 6000, "W's part less M", name);
     end
     read_registers(all_nodes, RegEpoch, values);
     wrong = 0;
@@ -4764,7 +4740,7 @@ module tb_mesh;
       next_cycle();
       stable_at = first_word(router, x_plus, up_at, epoch + 4'd1, WordStable, word);
     end
-    case_group_runs(name, rest, epoch + 4'd1, 6000, "W's part less W and M");
+    wait_group(rest, epoch + 4'd1, 6000, "W's part less W and M", name);
     read_registers(nodes, RegEpoch, values);
     $display("%s: W's stable word of E + 1 on its pins in cycle %0d, W EPOCH %s, L EPOCH %s", name, stable_at,
              epoch_str(values[0]), epoch_str(values[1]));
